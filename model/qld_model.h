@@ -1,0 +1,120 @@
+// =============================================================================
+// qld_model.h : transaction-level reference model of the decoder
+// =============================================================================
+
+#pragma once
+
+#include <array>
+#include <cstdint>
+#include <string>
+#include <vector>
+
+namespace qld {
+
+// -----------------------------------------------------------------------------
+// Codes
+// -----------------------------------------------------------------------------
+struct Circulant {
+  int row;
+  int col;
+  int shift;
+};
+
+struct Code {
+  std::string name;
+  std::string path;
+  int z = 0;
+  int rows = 0;
+  int cols = 0;
+  int data_cols = 0;
+  std::vector<Circulant> circs;  // sorted by column, then row
+
+  int n() const { return cols * z; }
+  int k() const { return data_cols * z; }
+  int checks() const { return rows * z; }
+};
+
+// A bare file name is looked up in $QLD_CODE_DIR, then ./codes, then the
+// codes folder of the source tree. Throws std::runtime_error on failure.
+std::string resolve_code_path(const std::string& name);
+Code load_code(const std::string& name);
+
+// Issue slots as firmware writes them: words 0 to 4 of every slot.
+struct SlotTable {
+  std::vector<std::array<uint32_t, 5>> words;
+  int slots() const { return static_cast<int>(words.size()); }
+};
+SlotTable compile_code(const Code& code);
+
+// -----------------------------------------------------------------------------
+// Encoding and channel
+// -----------------------------------------------------------------------------
+class Rng {
+ public:
+  explicit Rng(uint64_t seed);
+  uint64_t next();
+  double uniform();          // [0, 1)
+  uint32_t below(uint32_t n);
+
+ private:
+  uint64_t state_[2];
+};
+
+class Encoder {
+ public:
+  // gen_path empty: the .gen file beside the code's .qct file.
+  explicit Encoder(const Code& code, const std::string& gen_path = "");
+  std::vector<uint8_t> encode(const std::vector<uint8_t>& info) const;
+
+ private:
+  const Code* code_;
+  int parity_bits_ = 0;
+  int words_per_row_ = 0;
+  std::vector<uint64_t> matrix_;
+};
+
+std::vector<uint8_t> syndrome(const Code& code, const std::vector<uint8_t>& bits);
+int syndrome_weight(const Code& code, const std::vector<uint8_t>& bits);
+
+enum Sense { SENSE_HARD = 0, SENSE_SOFT1 = 1, SENSE_SOFT2 = 2, SENSE_SOFT3 = 3 };
+
+// Plane 0 is the hard read; planes 1 to 3 are soft reads.
+struct SenseFrame {
+  int num_planes = 1;
+  std::array<std::vector<uint8_t>, 4> planes;
+};
+
+SenseFrame hard_read(const Code& code, const std::vector<uint8_t>& codeword,
+                     double rber, Rng& rng);
+
+// -----------------------------------------------------------------------------
+// Decoding
+// -----------------------------------------------------------------------------
+enum Result { RES_CORRECTED = 0, RES_UNCORRECTABLE = 1, RES_STALLED = 2, RES_ABORTED = 3 };
+
+struct DecodeConfig {
+  int msg_w = 5;
+  int offset = 1;
+  int limit = 15;
+  int iter_cap = 20;
+  std::array<int, 8> llr_table{{1, 1, 1, 1, -1, -1, -1, -1}};
+};
+
+struct PassTrace {
+  int syn_weight;
+  int flips;
+};
+
+struct DecodeResult {
+  int result = RES_UNCORRECTABLE;
+  int iterations = 0;
+  int flips = 0;
+  int syn_weight = 0;
+  std::vector<uint8_t> hd;        // all n hard decisions of the final pass
+  std::vector<PassTrace> passes;  // one entry per pass
+};
+
+std::vector<int> map_llr(const DecodeConfig& config, const SenseFrame& frame);
+DecodeResult decode(const Code& code, const DecodeConfig& config, const std::vector<int>& llr);
+
+}  // namespace qld

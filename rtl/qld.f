@@ -1,0 +1,14 @@
++incdir+rtl
+rtl/qld_pkg.sv
+rtl/qld_ram_sp.sv
+rtl/qld_rotator.sv
+rtl/qld_intake.sv
+rtl/qld_sched.sv
+rtl/qld_llrmap.sv
+rtl/qld_seq.sv
+rtl/qld_ctxmem.sv
+rtl/qld_cnu.sv
+rtl/qld_perm.sv
+rtl/qld_vnu.sv
+rtl/qld_out.sv
+rtl/qld_top.sv
