@@ -376,7 +376,8 @@ Firmware compiles a code as follows.
    one slot. A column with two circulants in some lane takes two consecutive
    slots, the first with the split flag set, and the first circulant of each
    lane (by row) goes to the first slot. A column with three circulants in one
-   lane cannot be stored.
+   lane cannot be stored, and a column with none takes one slot with no valid
+   lane.
 2. The pos field numbers the circulants of each block row in slot order from 0,
    and row_last marks the highest.
 3. Sign addresses are given per lane, walking the slots in order. The entry in

@@ -97,7 +97,7 @@ struct DecodeConfig {
   int offset = 1;
   int limit = 15;
   int iter_cap = 20;
-  std::array<int, 8> llr_table{{1, 1, 1, 1, -1, -1, -1, -1}};
+  std::array<int, 8> llr_table{{6, 6, 6, 6, -6, -6, -6, -6}};
 };
 
 struct PassTrace {

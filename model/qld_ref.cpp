@@ -1,0 +1,382 @@
+// =============================================================================
+// qld_ref.cpp : reference decoder command line and FER sweeps
+// =============================================================================
+
+#include <algorithm>
+#include <atomic>
+#include <cmath>
+#include <cstdio>
+#include <cstdlib>
+#include <sstream>
+#include <stdexcept>
+#include <string>
+#include <thread>
+#include <vector>
+
+#include "qld_model.h"
+
+namespace {
+
+using qld::Code;
+using qld::DecodeConfig;
+using qld::DecodeResult;
+
+constexpr double kTargetFer = 1e-2;
+
+std::string usage() {
+  const DecodeConfig defaults;
+  std::string table;
+  for (int e = 0; e < 8; ++e) table += (e ? "," : "") + std::to_string(defaults.llr_table[e]);
+  return "usage: qld_ref decode|fer --code NAME [options]\n"
+         "  --sense hard|soft1|soft2|soft3   sense mode (hard only for now)\n"
+         "  --rber A | A:B                   raw bit error rate, or a range\n"
+         "  --points N                       points across a range, evenly spaced (5)\n"
+         "  --frames N                       frames per point for fer (2000)\n"
+         "  --frame N                        frame index for decode (0)\n"
+         "  --seed N                         seed (1)\n"
+         "  --iter-cap N                     last pass index (" + std::to_string(defaults.iter_cap) + ")\n"
+         "  --msg-w N                        message width, 4 to 6 (" + std::to_string(defaults.msg_w) + ")\n"
+         "  --offset N                       offset O (" + std::to_string(defaults.offset) + ")\n"
+         "  --limit N                        v2c limit L (2^(msg_w-1) - 1)\n"
+         "  --llr e0,...,e7                  LLR table (" + table + ")\n"
+         "  --threads N                      worker threads for fer (all cores)\n";
+}
+
+struct UsageError : std::runtime_error {
+  using std::runtime_error::runtime_error;
+};
+
+// -----------------------------------------------------------------------------
+// Options
+// -----------------------------------------------------------------------------
+struct Options {
+  std::string command;
+  std::string code;
+  std::string sense = "hard";
+  double rber_low = 0.0;
+  double rber_high = 0.0;
+  bool have_rber = false;
+  bool range = false;
+  int points = 0;
+  long frames = 2000;
+  long frame = 0;
+  uint64_t seed = 1;
+  int threads = 0;
+  bool have_limit = false;
+  DecodeConfig config;
+};
+
+long parse_long(const std::string& option, const std::string& text, long low, long high) {
+  size_t used = 0;
+  long value = 0;
+  try {
+    value = std::stol(text, &used, 0);
+  } catch (const std::exception&) {
+    throw UsageError(option + ": bad number '" + text + "'");
+  }
+  if (used != text.size()) throw UsageError(option + ": bad number '" + text + "'");
+  if (value < low || value > high) {
+    throw UsageError(option + " must lie in " + std::to_string(low) + " to " + std::to_string(high));
+  }
+  return value;
+}
+
+double parse_rate(const std::string& text) {
+  size_t used = 0;
+  double value = 0.0;
+  try {
+    value = std::stod(text, &used);
+  } catch (const std::exception&) {
+    throw UsageError("--rber: bad number '" + text + "'");
+  }
+  if (used != text.size() || !(value >= 0.0 && value <= 0.5)) throw UsageError("--rber must lie in 0 to 0.5");
+  return value;
+}
+
+Options parse_options(int argc, char** argv) {
+  if (argc < 2) throw UsageError("no command");
+  Options options;
+  options.command = argv[1];
+  if (options.command != "decode" && options.command != "fer") throw UsageError("unknown command " + options.command);
+
+  for (int i = 2; i < argc; ++i) {
+    std::string option = argv[i];
+    std::string value;
+    const size_t equals = option.find('=');
+    if (equals != std::string::npos) {
+      value = option.substr(equals + 1);
+      option = option.substr(0, equals);
+    } else if (i + 1 < argc) {
+      value = argv[++i];
+    } else {
+      throw UsageError(option + " needs a value");
+    }
+
+    if (option == "--code") {
+      options.code = value;
+    } else if (option == "--sense") {
+      options.sense = value;
+    } else if (option == "--rber") {
+      const size_t colon = value.find(':');
+      options.have_rber = true;
+      options.range = colon != std::string::npos;
+      options.rber_low = parse_rate(value.substr(0, colon));
+      options.rber_high = options.range ? parse_rate(value.substr(colon + 1)) : options.rber_low;
+      if (options.rber_high < options.rber_low) throw UsageError("--rber range must rise");
+    } else if (option == "--points") {
+      options.points = static_cast<int>(parse_long(option, value, 1, 1000));
+    } else if (option == "--frames") {
+      options.frames = parse_long(option, value, 1, 1000000000L);
+    } else if (option == "--frame") {
+      options.frame = parse_long(option, value, 0, 1000000000L);
+    } else if (option == "--seed") {
+      options.seed = static_cast<uint64_t>(parse_long(option, value, 0, 0x7FFFFFFFFFFFFFFFL));
+    } else if (option == "--iter-cap") {
+      options.config.iter_cap = static_cast<int>(parse_long(option, value, 0, 255));
+    } else if (option == "--msg-w") {
+      options.config.msg_w = static_cast<int>(parse_long(option, value, 4, 6));
+    } else if (option == "--offset") {
+      options.config.offset = static_cast<int>(parse_long(option, value, 0, 31));
+    } else if (option == "--limit") {
+      options.config.limit = static_cast<int>(parse_long(option, value, 0, 31));
+      options.have_limit = true;
+    } else if (option == "--llr") {
+      std::stringstream list(value);
+      std::string entry;
+      int count = 0;
+      while (std::getline(list, entry, ',')) {
+        if (count == 8) throw UsageError("--llr takes eight entries");
+        options.config.llr_table[count++] = static_cast<int>(parse_long(option, entry, -8, 7));
+      }
+      if (count != 8) throw UsageError("--llr takes eight entries");
+    } else if (option == "--threads") {
+      options.threads = static_cast<int>(parse_long(option, value, 1, 256));
+    } else {
+      throw UsageError("unknown option " + option);
+    }
+  }
+
+  // Cross checks
+  if (options.code.empty()) throw UsageError("--code is required");
+  if (options.sense != "hard") {
+    if (options.sense == "soft1" || options.sense == "soft2" || options.sense == "soft3") {
+      throw UsageError("--sense " + options.sense + " is not supported yet, only hard reads are modelled");
+    }
+    throw UsageError("--sense takes hard, soft1, soft2 or soft3");
+  }
+  if (!options.have_rber) throw UsageError("--rber is required");
+  const int max_magnitude = (1 << (options.config.msg_w - 1)) - 1;
+  if (!options.have_limit) options.config.limit = max_magnitude;
+  if (options.config.offset > max_magnitude || options.config.limit > max_magnitude) {
+    throw UsageError("--offset and --limit must not exceed " + std::to_string(max_magnitude));
+  }
+  if (options.points == 0) options.points = options.range ? 5 : 1;
+  if (!options.range && options.points != 1) throw UsageError("--points needs an RBER range");
+  if (options.range && options.points < 2) throw UsageError("an RBER range needs two or more points");
+  if (options.command == "decode" && options.range) throw UsageError("decode takes one RBER");
+  return options;
+}
+
+// -----------------------------------------------------------------------------
+// Frames
+// -----------------------------------------------------------------------------
+// Every frame draws its data and its uniforms from its own stream, so a frame
+// sees the same errors at a lower RBER as a subset, whatever the thread count.
+uint64_t frame_seed(uint64_t seed, uint64_t frame) {
+  uint64_t mixed = seed * 0x9E3779B97F4A7C15ull ^ (frame + 0x632BE59BD9B4E019ull);
+  mixed = (mixed ^ (mixed >> 30)) * 0xBF58476D1CE4E5B9ull;
+  mixed = (mixed ^ (mixed >> 27)) * 0x94D049BB133111EBull;
+  return mixed ^ (mixed >> 31);
+}
+
+struct Frame {
+  std::vector<uint8_t> codeword;
+  qld::SenseFrame sense;
+};
+
+void make_frame(const Code& code, const qld::Encoder& encoder, uint64_t seed, long index, double rber, Frame& frame) {
+  qld::Rng rng(frame_seed(seed, static_cast<uint64_t>(index)));
+  std::vector<uint8_t> info(code.k());
+  uint64_t word = 0;
+  for (size_t i = 0; i < info.size(); ++i) {
+    if ((i & 63) == 0) word = rng.next();
+    info[i] = static_cast<uint8_t>((word >> (i & 63)) & 1);
+  }
+  frame.codeword = encoder.encode(info);
+  frame.sense = qld::hard_read(code, frame.codeword, rber, rng);
+}
+
+int data_errors(const Code& code, const std::vector<uint8_t>& decoded, const std::vector<uint8_t>& codeword) {
+  int errors = 0;
+  for (int v = 0; v < code.k(); ++v) errors += decoded[v] != codeword[v];
+  return errors;
+}
+
+const char* result_name(int result) {
+  switch (result) {
+    case qld::RES_CORRECTED: return "CORRECTED";
+    case qld::RES_UNCORRECTABLE: return "UNCORRECTABLE";
+    case qld::RES_STALLED: return "STALLED";
+    default: return "ABORTED";
+  }
+}
+
+std::string table_text(const DecodeConfig& config) {
+  std::string text;
+  for (int e = 0; e < 8; ++e) text += (e ? "," : "") + std::to_string(config.llr_table[e]);
+  return text;
+}
+
+void print_setup(const Options& options, const Code& code) {
+  std::printf("code        %s (Z %d, %d x %d, n %d, k %d)\n", code.name.c_str(), code.z, code.rows, code.cols,
+              code.n(), code.k());
+  std::printf("decoder     msg_w %d, offset %d, limit %d, iter_cap %d, llr %s\n", options.config.msg_w,
+              options.config.offset, options.config.limit, options.config.iter_cap, table_text(options.config).c_str());
+}
+
+// -----------------------------------------------------------------------------
+// decode
+// -----------------------------------------------------------------------------
+int run_decode(const Options& options) {
+  const Code code = qld::load_code(options.code);
+  const qld::Encoder encoder(code);
+  Frame frame;
+  make_frame(code, encoder, options.seed, options.frame, options.rber_low, frame);
+  const std::vector<int> llr = qld::map_llr(options.config, frame.sense);
+  const DecodeResult result = qld::decode(code, options.config, llr);
+
+  int channel_errors = 0;
+  for (int v = 0; v < code.n(); ++v) channel_errors += frame.sense.planes[0][v] != frame.codeword[v];
+
+  print_setup(options, code);
+  std::printf("frame       %ld, seed %llu, rber %.4e, %d channel errors\n", options.frame,
+              static_cast<unsigned long long>(options.seed), options.rber_low, channel_errors);
+  std::printf("\npass  syn_weight  flips\n");
+  for (size_t p = 0; p < result.passes.size(); ++p) {
+    std::printf("%4zu  %10d  %5d\n", p, result.passes[p].syn_weight, result.passes[p].flips);
+  }
+  std::printf("\nresult      %s\n", result_name(result.result));
+  std::printf("iterations  %d\n", result.iterations);
+  std::printf("flips       %d\n", result.flips);
+  std::printf("syn_weight  %d\n", result.syn_weight);
+  std::printf("data        %d bit errors\n", data_errors(code, result.hd, frame.codeword));
+  return 0;
+}
+
+// -----------------------------------------------------------------------------
+// fer
+// -----------------------------------------------------------------------------
+struct PointResult {
+  double rber = 0.0;
+  long failed = 0;
+  long miscorrected = 0;
+  long iterations = 0;
+};
+
+PointResult run_point(const Options& options, const Code& code, const qld::Encoder& encoder, double rber,
+                      int threads) {
+  std::atomic<long> next_frame{0};
+  std::atomic<long> failed{0};
+  std::atomic<long> miscorrected{0};
+  std::atomic<long> iterations{0};
+  std::vector<std::string> errors(threads);
+
+  auto worker = [&](int id) {
+    try {
+      Frame frame;
+      long local_failed = 0;
+      long local_miscorrected = 0;
+      long local_iterations = 0;
+      for (long index = next_frame++; index < options.frames; index = next_frame++) {
+        make_frame(code, encoder, options.seed, index, rber, frame);
+        const DecodeResult result = qld::decode(code, options.config, qld::map_llr(options.config, frame.sense));
+        const bool data_ok = data_errors(code, result.hd, frame.codeword) == 0;
+        local_iterations += result.iterations;
+        if (result.result != qld::RES_CORRECTED || !data_ok) ++local_failed;
+        if (result.result == qld::RES_CORRECTED && !data_ok) ++local_miscorrected;
+      }
+      failed += local_failed;
+      miscorrected += local_miscorrected;
+      iterations += local_iterations;
+    } catch (const std::exception& error) {
+      errors[id] = error.what();
+      next_frame = options.frames;
+    }
+  };
+
+  std::vector<std::thread> pool;
+  for (int id = 0; id < threads; ++id) pool.emplace_back(worker, id);
+  for (auto& thread : pool) thread.join();
+  for (const auto& error : errors) {
+    if (!error.empty()) throw std::runtime_error(error);
+  }
+  return PointResult{rber, failed.load(), miscorrected.load(), iterations.load()};
+}
+
+// Interpolated in log FER where both points are nonzero, else linearly
+bool crossing(const PointResult& below, const PointResult& above, long frames, double& rber) {
+  const double fer_low = static_cast<double>(below.failed) / frames;
+  const double fer_high = static_cast<double>(above.failed) / frames;
+  if (!(fer_low < kTargetFer && fer_high >= kTargetFer)) return false;
+  double fraction = 0.0;
+  if (fer_low > 0.0) {
+    fraction = (std::log(kTargetFer) - std::log(fer_low)) / (std::log(fer_high) - std::log(fer_low));
+  } else {
+    fraction = (kTargetFer - fer_low) / (fer_high - fer_low);
+  }
+  rber = below.rber + fraction * (above.rber - below.rber);
+  return true;
+}
+
+int run_fer(const Options& options) {
+  const Code code = qld::load_code(options.code);
+  const qld::Encoder encoder(code);
+  const int cores = std::max(1, static_cast<int>(std::thread::hardware_concurrency()));
+  const int threads = static_cast<int>(std::min<long>(options.threads > 0 ? options.threads : cores, options.frames));
+
+  print_setup(options, code);
+  std::printf("run         sense %s, %ld frames a point, seed %llu, %d threads\n\n", options.sense.c_str(),
+              options.frames, static_cast<unsigned long long>(options.seed), threads);
+  std::printf("rber        frames  failed  fer         miscorrected  mean_iter\n");
+  std::fflush(stdout);
+
+  std::vector<PointResult> points;
+  for (int p = 0; p < options.points; ++p) {
+    const double rber = options.points == 1 ? options.rber_low
+                                            : options.rber_low + (options.rber_high - options.rber_low) * p /
+                                                                     (options.points - 1);
+    const PointResult point = run_point(options, code, encoder, rber, threads);
+    points.push_back(point);
+    std::printf("%.4e  %6ld  %6ld  %.4e  %12ld  %9.2f\n", point.rber, options.frames, point.failed,
+                static_cast<double>(point.failed) / options.frames, point.miscorrected,
+                static_cast<double>(point.iterations) / options.frames);
+    std::fflush(stdout);
+  }
+
+  double rber = 0.0;
+  bool found = false;
+  for (size_t p = 0; p + 1 < points.size() && !found; ++p) {
+    found = crossing(points[p], points[p + 1], options.frames, rber);
+  }
+  if (found) {
+    std::printf("\nfer 1e-2 at rber %.4e\n", rber);
+  } else {
+    std::printf("\nfer 1e-2 not bracketed\n");
+  }
+  return 0;
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  try {
+    const Options options = parse_options(argc, argv);
+    return options.command == "decode" ? run_decode(options) : run_fer(options);
+  } catch (const UsageError& error) {
+    std::fprintf(stderr, "qld_ref: %s\n%s", error.what(), usage().c_str());
+    return 2;
+  } catch (const std::exception& error) {
+    std::fprintf(stderr, "qld_ref: %s\n", error.what());
+    return 1;
+  }
+}

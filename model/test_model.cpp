@@ -1,0 +1,647 @@
+// =============================================================================
+// test_model.cpp : self-test of the reference model
+// =============================================================================
+
+#include <dirent.h>
+#include <unistd.h>
+
+#include <algorithm>
+#include <cstdio>
+#include <cstdlib>
+#include <fstream>
+#include <functional>
+#include <string>
+#include <vector>
+
+#include "qld_model.h"
+
+#ifndef QLD_SOURCE_DIR
+#define QLD_SOURCE_DIR "."
+#endif
+
+namespace {
+
+using qld::Circulant;
+using qld::Code;
+using qld::DecodeConfig;
+using qld::DecodeResult;
+using qld::PassTrace;
+
+int passed = 0;
+int failed = 0;
+
+void check(bool condition, const std::string& name) {
+  if (condition) {
+    ++passed;
+  } else {
+    ++failed;
+    std::printf("FAIL  %s\n", name.c_str());
+  }
+}
+
+// Runs one group of checks and counts an escaped exception as a failure
+void group(const std::string& name, const std::function<void()>& body) {
+  try {
+    body();
+  } catch (const std::exception& error) {
+    check(false, name + ": exception " + error.what());
+  }
+}
+
+bool throws(const std::function<void()>& body) {
+  try {
+    body();
+  } catch (const std::exception&) {
+    return true;
+  }
+  return false;
+}
+
+Code make_code(int z, int rows, int cols, std::vector<Circulant> circs) {
+  Code code;
+  code.name = "hand";
+  code.z = z;
+  code.rows = rows;
+  code.cols = cols;
+  code.data_cols = cols - rows;
+  std::sort(circs.begin(), circs.end(), [](const Circulant& a, const Circulant& b) {
+    return a.col != b.col ? a.col < b.col : a.row < b.row;
+  });
+  code.circs = circs;
+  return code;
+}
+
+DecodeConfig make_config(int msg_w, int offset, int limit, int iter_cap) {
+  DecodeConfig config;
+  config.msg_w = msg_w;
+  config.offset = offset;
+  config.limit = limit;
+  config.iter_cap = iter_cap;
+  return config;
+}
+
+std::vector<uint8_t> random_bits(qld::Rng& rng, int count) {
+  std::vector<uint8_t> bits(count);
+  for (auto& bit : bits) bit = static_cast<uint8_t>(rng.next() >> 63);
+  return bits;
+}
+
+// -----------------------------------------------------------------------------
+// Hand-worked decodes
+// -----------------------------------------------------------------------------
+struct Expected {
+  int result;
+  int iterations;
+  int flips;
+  int syn_weight;
+  std::vector<uint8_t> hd;
+  std::vector<PassTrace> passes;
+};
+
+void check_decode(const std::string& name, const Code& code, const DecodeConfig& config,
+                  const std::vector<int>& llr, const Expected& expected) {
+  group(name, [&] {
+    const DecodeResult result = qld::decode(code, config, llr);
+    check(result.result == expected.result, name + ": result");
+    check(result.iterations == expected.iterations, name + ": iterations");
+    check(result.flips == expected.flips, name + ": flips");
+    check(result.syn_weight == expected.syn_weight, name + ": syndrome weight");
+    check(result.hd == expected.hd, name + ": hard decisions");
+    bool same = result.passes.size() == expected.passes.size();
+    for (size_t p = 0; same && p < expected.passes.size(); ++p) {
+      same = result.passes[p].syn_weight == expected.passes[p].syn_weight &&
+             result.passes[p].flips == expected.passes[p].flips;
+    }
+    check(same, name + ": pass trace");
+  });
+}
+
+void test_hand_decodes() {
+  constexpr int C = qld::RES_CORRECTED;
+  constexpr int U = qld::RES_UNCORRECTABLE;
+
+  // One check over three bits
+  const Code single3 = make_code(1, 1, 3, {{0, 0, 0}, {0, 1, 0}, {0, 2, 0}});
+  check_decode("single check, offset 1", single3, make_config(5, 1, 15, 20), {3, 2, -1},
+               {C, 1, 1, 0, {0, 0, 0}, {{1, 0}, {0, 1}}});
+  check_decode("single check, offset floors c2v at 0", single3, make_config(5, 2, 15, 2), {3, 2, -1},
+               {U, 2, 0, 1, {0, 0, 1}, {{1, 0}, {1, 0}, {1, 0}}});
+  check_decode("single check, offset above min1 and min2", single3, make_config(5, 3, 15, 2), {3, 2, -1},
+               {U, 2, 0, 1, {0, 0, 1}, {{1, 0}, {1, 0}, {1, 0}}});
+  check_decode("single check, limit 0", single3, make_config(5, 0, 0, 3), {3, 2, -1},
+               {U, 3, 0, 1, {0, 0, 1}, {{1, 0}, {1, 0}, {1, 0}, {1, 0}}});
+  check_decode("single check, limit 2 holds", single3, make_config(5, 0, 2, 2), {3, 5, -4},
+               {U, 2, 0, 1, {0, 0, 1}, {{1, 0}, {1, 0}, {1, 0}}});
+  check_decode("single check, limit 15 miscorrects", single3, make_config(5, 0, 15, 2), {3, 5, -4},
+               {C, 1, 1, 0, {1, 0, 1}, {{1, 0}, {0, 1}}});
+
+  // Tie on min1
+  const Code single4 = make_code(1, 1, 4, {{0, 0, 0}, {0, 1, 0}, {0, 2, 0}, {0, 3, 0}});
+  check_decode("tie on min1 sets min2", single4, make_config(5, 0, 15, 20), {2, -2, 2, 5},
+               {C, 1, 1, 0, {0, 0, 0, 0}, {{1, 0}, {0, 1}}});
+
+  // Circulant shift with Z = 3
+  const Code shifted = make_code(3, 1, 2, {{0, 0, 0}, {0, 1, 1}});
+  check_decode("shift 1 at Z = 3", shifted, make_config(5, 1, 15, 20), {4, 3, 5, 2, -1, 6},
+               {C, 1, 1, 0, {0, 0, 0, 0, 0, 0}, {{1, 0}, {0, 1}}});
+
+  // Two checks, three passes
+  const Code chain = make_code(1, 2, 3, {{0, 0, 0}, {0, 1, 0}, {1, 1, 0}, {1, 2, 0}});
+  check_decode("two checks, three passes", chain, make_config(5, 0, 15, 20), {-3, 1, 3},
+               {C, 2, 1, 0, {0, 0, 0}, {{1, 0}, {1, 0}, {0, 1}}});
+  check_decode("two checks, capped at pass 1", chain, make_config(5, 0, 15, 1), {-3, 1, 3},
+               {U, 1, 0, 1, {1, 0, 0}, {{1, 0}, {1, 0}}});
+
+  // Weight-1 check, min2 starts at M
+  const Code lone = make_code(1, 2, 2, {{0, 0, 0}, {0, 1, 0}, {1, 1, 0}});
+  check_decode("min2 starts at M for MSG_W 4", lone, make_config(4, 1, 3, 20), {2, -7},
+               {C, 1, 1, 0, {0, 0}, {{2, 0}, {0, 1}}});
+
+  // Error-free frame and iteration cap 0
+  check_decode("error-free single check", single3, make_config(5, 1, 15, 20), {3, 2, 1},
+               {C, 0, 0, 0, {0, 0, 0}, {{0, 0}}});
+  check_decode("iteration cap 0", single3, make_config(5, 1, 15, 0), {3, 2, -1},
+               {U, 0, 0, 1, {0, 0, 1}, {{1, 0}}});
+
+  // Refused inputs
+  check(throws([&] { qld::decode(single3, make_config(5, 16, 15, 20), {3, 2, -1}); }), "offset above M refused");
+  check(throws([&] { qld::decode(single3, make_config(4, 1, 8, 20), {3, 2, -1}); }), "limit above M refused");
+  check(throws([&] { qld::decode(single3, make_config(5, 1, 15, 20), {3, 8, -1}); }), "LLR above 7 refused");
+  check(throws([&] { qld::decode(single3, make_config(5, 1, 15, 20), {3, 2}); }), "short frame refused");
+}
+
+// -----------------------------------------------------------------------------
+// Random decodes against a check-by-check reading of the arithmetic
+// -----------------------------------------------------------------------------
+DecodeResult naive_decode(const Code& code, const DecodeConfig& config, const std::vector<int>& llr) {
+  const int z = code.z;
+  const int top = (1 << (config.msg_w - 1)) - 1;
+  const int bound = 1 << (config.msg_w + 2);
+
+  // Edges of every check in position order
+  struct Edge {
+    int bit;
+    int pos;
+    int sign = 0;
+    int c2v = 0;
+    int v2c = 0;
+  };
+  std::vector<Edge> edges;
+  std::vector<std::vector<int>> check_edges(code.checks());
+  std::vector<std::vector<int>> bit_edges(code.n());
+  for (int row = 0; row < code.rows; ++row) {
+    std::vector<Circulant> in_row;
+    for (const auto& circulant : code.circs) {
+      if (circulant.row == row) in_row.push_back(circulant);
+    }
+    std::sort(in_row.begin(), in_row.end(), [](const Circulant& a, const Circulant& b) { return a.col < b.col; });
+    for (int pos = 0; pos < static_cast<int>(in_row.size()); ++pos) {
+      for (int i = 0; i < z; ++i) {
+        const int bit = in_row[pos].col * z + (i + in_row[pos].shift) % z;
+        check_edges[row * z + i].push_back(static_cast<int>(edges.size()));
+        bit_edges[bit].push_back(static_cast<int>(edges.size()));
+        edges.push_back(Edge{bit, pos});
+      }
+    }
+  }
+
+  struct State {
+    int min1 = 0;
+    int min2 = 0;
+    int idx = 0;
+    int product = 0;
+  };
+  std::vector<State> state(code.checks());
+  DecodeResult result;
+  result.hd.assign(code.n(), 0);
+  for (int pass = 0;; ++pass) {
+    for (int check = 0; check < code.checks(); ++check) {
+      for (int e : check_edges[check]) {
+        Edge& edge = edges[e];
+        if (pass == 0) {
+          edge.c2v = 0;
+          continue;
+        }
+        const int m = edge.pos == state[check].idx ? state[check].min2 : state[check].min1;
+        const int magnitude = m - config.offset > 0 ? m - config.offset : 0;
+        edge.c2v = (state[check].product ^ edge.sign) ? -magnitude : magnitude;
+      }
+    }
+
+    int flips = 0;
+    for (int bit = 0; bit < code.n(); ++bit) {
+      int posterior = llr[bit];
+      for (int e : bit_edges[bit]) posterior += edges[e].c2v;
+      posterior = std::min(std::max(posterior, -bound), bound - 1);
+      result.hd[bit] = posterior < 0;
+      if (result.hd[bit] != (llr[bit] < 0)) ++flips;
+      for (int e : bit_edges[bit]) {
+        edges[e].v2c = std::min(std::max(posterior - edges[e].c2v, -config.limit), config.limit);
+      }
+    }
+
+    int weight = 0;
+    for (int check = 0; check < code.checks(); ++check) {
+      State next;
+      int parity = 0;
+      for (size_t k = 0; k < check_edges[check].size(); ++k) {
+        Edge& edge = edges[check_edges[check][k]];
+        const int m = std::abs(edge.v2c);
+        edge.sign = edge.v2c < 0;
+        parity ^= result.hd[edge.bit];
+        if (k == 0) {
+          next = State{m, top, 0, edge.sign};
+          continue;
+        }
+        if (m < next.min1) {
+          next.min2 = next.min1;
+          next.min1 = m;
+          next.idx = edge.pos;
+        } else if (m < next.min2) {
+          next.min2 = m;
+        }
+        next.product ^= edge.sign;
+      }
+      state[check] = next;
+      weight += parity;
+    }
+
+    result.passes.push_back(PassTrace{weight, flips});
+    result.iterations = pass;
+    result.flips = flips;
+    result.syn_weight = weight;
+    if (weight == 0) {
+      result.result = qld::RES_CORRECTED;
+      return result;
+    }
+    if (pass == config.iter_cap) {
+      result.result = qld::RES_UNCORRECTABLE;
+      return result;
+    }
+  }
+}
+
+void test_random_decodes() {
+  group("random decodes", [] {
+    qld::Rng rng(2024);
+    int mismatches = 0;
+    int corrected = 0;
+    int multi_pass = 0;
+    const int cases = 400;
+    for (int n = 0; n < cases; ++n) {
+      const int z = std::vector<int>{1, 2, 3, 5, 8}[rng.below(5)];
+      const int rows = 1 + static_cast<int>(rng.below(5));
+      const int cols = rows + 1 + static_cast<int>(rng.below(6));
+      std::vector<Circulant> circs;
+      for (int row = 0; row < rows; ++row) {
+        for (int col = 0; col < cols; ++col) {
+          if (rng.below(2)) circs.push_back({row, col, static_cast<int>(rng.below(z))});
+        }
+      }
+      const Code code = make_code(z, rows, cols, circs);
+
+      const int msg_w = 4 + static_cast<int>(rng.below(3));
+      const int top = (1 << (msg_w - 1)) - 1;
+      DecodeConfig config = make_config(msg_w, static_cast<int>(rng.below(3)), 1 + static_cast<int>(rng.below(top)),
+                                        static_cast<int>(rng.below(12)));
+      if (rng.below(8) == 0) config.offset = static_cast<int>(rng.below(top + 1));
+      if (rng.below(8) == 0) config.limit = 0;
+      std::vector<int> llr(code.n());
+      for (auto& value : llr) value = static_cast<int>(rng.below(16)) - 8;
+
+      const DecodeResult model = qld::decode(code, config, llr);
+      const DecodeResult naive = naive_decode(code, config, llr);
+      bool same = model.result == naive.result && model.iterations == naive.iterations &&
+                  model.flips == naive.flips && model.syn_weight == naive.syn_weight && model.hd == naive.hd &&
+                  model.passes.size() == naive.passes.size();
+      for (size_t p = 0; same && p < naive.passes.size(); ++p) {
+        same = model.passes[p].syn_weight == naive.passes[p].syn_weight &&
+               model.passes[p].flips == naive.passes[p].flips;
+      }
+      if (!same) ++mismatches;
+      if (naive.result == qld::RES_CORRECTED && naive.iterations > 0) ++corrected;
+      if (naive.iterations > 1) ++multi_pass;
+    }
+    check(mismatches == 0, "random decodes match, " + std::to_string(mismatches) + " of " + std::to_string(cases) +
+                               " differ");
+    check(corrected > cases / 20 && multi_pass > cases / 4, "random decodes correct some frames over several passes");
+  });
+}
+
+// -----------------------------------------------------------------------------
+// Syndrome, LLR mapping, channel and random numbers
+// -----------------------------------------------------------------------------
+void test_syndrome() {
+  group("syndrome", [] {
+    const Code shifted = make_code(3, 1, 2, {{0, 0, 0}, {0, 1, 1}});
+    check(qld::syndrome(shifted, {0, 0, 0, 0, 1, 0}) == std::vector<uint8_t>({1, 0, 0}), "syndrome of bit 4");
+    check(qld::syndrome(shifted, {0, 0, 0, 1, 0, 0}) == std::vector<uint8_t>({0, 0, 1}), "syndrome of bit 3");
+    check(qld::syndrome(shifted, {1, 0, 0, 0, 1, 0}) == std::vector<uint8_t>({0, 0, 0}), "check 0 sees bits 0, 4");
+    check(qld::syndrome_weight(shifted, {1, 1, 0, 0, 0, 0}) == 2, "syndrome weight");
+  });
+}
+
+void test_map_llr() {
+  group("map_llr", [] {
+    DecodeConfig config;
+    config.llr_table = {{0, 1, 2, 3, -1, -2, -3, -4}};
+    qld::SenseFrame frame;
+    frame.num_planes = 4;
+    frame.planes[0] = {0, 0, 1, 1};
+    frame.planes[1] = {0, 1, 1, 0};
+    frame.planes[2] = {0, 0, 1, 1};
+    frame.planes[3] = {0, 1, 1, 0};
+    check(qld::map_llr(config, frame) == std::vector<int>({0, 2, -4, -2}), "SOFT3 table index");
+    frame.num_planes = 2;
+    check(qld::map_llr(config, frame) == std::vector<int>({0, 1, -2, -1}), "SOFT1 ignores planes 2 and 3");
+    frame.num_planes = 1;
+    check(qld::map_llr(config, frame) == std::vector<int>({0, 0, -1, -1}), "HARD uses entries 0 and 4");
+
+    config.llr_table = {{0, 1, 2, 3, 0, -2, -3, -4}};
+    check(throws([&] { qld::map_llr(config, frame); }), "entry 4 of 0 refused");
+    config.llr_table = {{-1, 1, 2, 3, -1, -2, -3, -4}};
+    check(throws([&] { qld::map_llr(config, frame); }), "negative entry 0 refused");
+    config.llr_table = {{0, 1, 2, 3, -9, -2, -3, -4}};
+    check(throws([&] { qld::map_llr(config, frame); }), "entry below -8 refused");
+  });
+}
+
+void test_channel() {
+  group("channel", [] {
+    qld::Rng first(42), second(42), other(43);
+    bool same = true, differs = false;
+    for (int i = 0; i < 100; ++i) {
+      const uint64_t a = first.next();
+      same = same && a == second.next();
+      differs = differs || a != other.next();
+    }
+    check(same, "same seed, same stream");
+    check(differs, "other seed, other stream");
+
+    qld::Rng rng(7);
+    double sum = 0.0;
+    bool in_range = true;
+    std::vector<int> seen(3, 0);
+    for (int i = 0; i < 30000; ++i) {
+      const double u = rng.uniform();
+      in_range = in_range && u >= 0.0 && u < 1.0;
+      sum += u;
+      const uint32_t pick = rng.below(3);
+      in_range = in_range && pick < 3;
+      if (pick < 3) ++seen[pick];
+    }
+    check(in_range, "uniform and below stay in range");
+    check(sum / 30000 > 0.49 && sum / 30000 < 0.51, "uniform mean near 0.5");
+    check(seen[0] > 9500 && seen[1] > 9500 && seen[2] > 9500, "below(3) reaches every value evenly");
+
+    const Code code = make_code(16, 1, 625, {{0, 0, 0}});
+    const std::vector<uint8_t> word = random_bits(rng, code.n());
+    check(qld::hard_read(code, word, 0.0, rng).planes[0] == word, "RBER 0 reads the codeword");
+    const std::vector<uint8_t> inverse = qld::hard_read(code, word, 1.0, rng).planes[0];
+    int flipped = 0;
+    for (int v = 0; v < code.n(); ++v) flipped += inverse[v] != word[v];
+    check(flipped == code.n(), "RBER 1 flips every bit");
+    const std::vector<uint8_t> noisy = qld::hard_read(code, word, 0.1, rng).planes[0];
+    flipped = 0;
+    for (int v = 0; v < code.n(); ++v) flipped += noisy[v] != word[v];
+    check(flipped > 900 && flipped < 1100, "RBER 0.1 flips about a tenth");
+  });
+}
+
+// -----------------------------------------------------------------------------
+// Code table compiler
+// -----------------------------------------------------------------------------
+uint32_t lane_word(int row, int shift, int pos, int saddr, int row_last) {
+  return static_cast<uint32_t>(row) | static_cast<uint32_t>(shift) << 5 | static_cast<uint32_t>(pos) << 13 |
+         static_cast<uint32_t>(saddr) << 19 | static_cast<uint32_t>(row_last) << 27 | 1u << 28;
+}
+
+void test_compile_split() {
+  group("compile split column", [] {
+    std::vector<Circulant> circs = {{0, 0, 0}, {1, 0, 15}, {2, 0, 3}, {3, 0, 7},  {0, 1, 1}, {4, 1, 2},
+                                    {1, 1, 5}, {2, 1, 9},  {4, 2, 4}, {5, 2, 6},  {6, 2, 8}, {7, 2, 10}};
+    for (int col = 3; col < 10; ++col) circs.push_back({7, col, col});
+    const qld::SlotTable table = qld::compile_code(make_code(16, 8, 10, circs));
+    check(table.slots() == 11, "eleven slots");
+    if (table.slots() != 11) return;
+
+    using Words = std::array<uint32_t, 5>;
+    const std::vector<Words> expected = {
+        {lane_word(0, 0, 0, 0, 0), lane_word(1, 15, 0, 0, 0), lane_word(2, 3, 0, 0, 0), lane_word(3, 7, 0, 0, 1), 0},
+        {lane_word(0, 1, 1, 1, 1), lane_word(1, 5, 1, 1, 1), lane_word(2, 9, 1, 1, 1), 0, 0x101},
+        {lane_word(4, 2, 0, 2, 0), 0, 0, 0, 1},
+        {lane_word(4, 4, 1, 3, 1), lane_word(5, 6, 0, 2, 1), lane_word(6, 8, 0, 2, 1), lane_word(7, 10, 0, 1, 0), 2},
+    };
+    for (int s = 0; s < 4; ++s) check(table.words[s] == expected[s], "slot " + std::to_string(s) + " words");
+    for (int col = 3; col < 10; ++col) {
+      const int s = col + 1;
+      const Words words = {0, 0, 0, lane_word(7, col, col - 2, col - 1, col == 9), static_cast<uint32_t>(col)};
+      check(table.words[s] == words, "slot " + std::to_string(s) + " words");
+    }
+
+    // Two fields packed by hand
+    check(table.words[0][3] == 0x180000E3u, "slot 0 lane 3 literal");
+    check(table.words[3][0] == 0x18182084u, "slot 3 lane 0 literal");
+  });
+}
+
+void test_compile_banks() {
+  group("compile sign banks", [] {
+    std::vector<Circulant> circs;
+    for (int col = 0; col < 12; ++col) {
+      const bool lane0 = col <= 1 || col >= 9;
+      circs.push_back({lane0 ? 0 : 1, col, 0});
+    }
+    const qld::SlotTable table = qld::compile_code(make_code(16, 4, 12, circs));
+    check(table.slots() == 12, "twelve slots");
+    if (table.slots() != 12) return;
+    auto saddr = [&](int slot, int lane) { return static_cast<int>((table.words[slot][lane] >> 19) & 0xFF); };
+    check(saddr(0, 0) == 0 && saddr(1, 0) == 1, "lane 0 alternates banks");
+    check(saddr(9, 0) == 3, "slot 9 leaves the bank of slot 0");
+    check(saddr(10, 0) == 2, "slot 10 leaves the bank of slot 1");
+    check(saddr(11, 0) == 4, "slot 11 balances on a tie");
+    bool lane1 = true;
+    for (int s = 2; s <= 8; ++s) lane1 = lane1 && saddr(s, 1) == s - 2;
+    check(lane1, "lane 1 addresses 0 to 6");
+  });
+
+  // Every slot of lane 0 full, 176 accepted and 178 refused
+  auto full_lane = [](int cols) {
+    std::vector<Circulant> circs;
+    for (int col = 0; col < cols; ++col) {
+      circs.push_back({(2 * col) % 5 * 4, col, 0});
+      circs.push_back({(2 * col + 1) % 5 * 4, col, 0});
+    }
+    return make_code(16, 20, cols, circs);
+  };
+  group("compile 176 in one lane", [&] {
+    const qld::SlotTable table = qld::compile_code(full_lane(88));
+    check(table.slots() == 176, "176 slots");
+    std::vector<int> used(176, 0);
+    bool rule = true;
+    for (int s = 0; s < table.slots(); ++s) {
+      const uint32_t word = table.words[s][0];
+      const int address = static_cast<int>((word >> 19) & 0xFF);
+      if (address < 176) ++used[address];
+      if (s >= 9) rule = rule && ((address ^ static_cast<int>(table.words[s - 9][0] >> 19)) & 1) == 1;
+    }
+    check(std::all_of(used.begin(), used.end(), [](int count) { return count == 1; }), "addresses 0 to 175 once");
+    check(rule, "nine slots apart in other banks");
+  });
+  check(throws([&] { qld::compile_code(full_lane(89)); }), "178 in one lane refused");
+
+  // Other refusals
+  check(throws([] { qld::compile_code(make_code(16, 12, 13, {{0, 0, 0}, {4, 0, 0}, {8, 0, 0}})); }),
+        "three circulants in one lane refused");
+  check(!throws([] { qld::compile_code(make_code(16, 12, 13, {{0, 0, 0}, {4, 0, 0}, {9, 0, 0}})); }),
+        "two circulants in one lane accepted");
+  check(throws([] { qld::compile_code(make_code(16, 21, 22, {{0, 0, 0}})); }), "21 rows refused");
+  check(throws([] { qld::compile_code(make_code(16, 4, 161, {{0, 0, 0}})); }), "161 columns refused");
+  {
+    std::vector<Circulant> heavy;
+    for (int col = 0; col < 65; ++col) heavy.push_back({0, col, 0});
+    check(throws([&] { qld::compile_code(make_code(16, 4, 65, heavy)); }), "row weight 65 refused");
+  }
+}
+
+// -----------------------------------------------------------------------------
+// Code files and encoder
+// -----------------------------------------------------------------------------
+void write_file(const std::string& path, const std::string& text) {
+  std::ofstream output(path, std::ios::binary);
+  output << text;
+}
+
+void test_tiny_code() {
+  char folder[] = "/tmp/qld_model_XXXXXX";
+  if (mkdtemp(folder) == nullptr) {
+    check(false, "temporary folder");
+    return;
+  }
+  const std::string base = folder;
+  write_file(base + "/tiny.qct",
+             "# tiny test code\ncode tiny\nz 1\nrows 2\ncols 4\ndata_cols 2\n\n"
+             "circ 0 0 0\ncirc 1 1 0\ncirc 0 2 0\ncirc 1 2 0\ncirc 1 3 0\n");
+  std::string generator = "QLDGEN tiny 1 2 4 2 0\n";
+  for (int value : {1, 3}) {
+    generator += static_cast<char>(value);
+    generator += std::string(7, '\0');
+  }
+  write_file(base + "/tiny.gen", generator);
+  write_file(base + "/bad.qct", "code bad\nz 4\nrows 1\ncols 2\ndata_cols 1\ncirc 0 0 4\n");
+
+  const char* saved = std::getenv("QLD_CODE_DIR");
+  const std::string saved_value = saved ? saved : "";
+  setenv("QLD_CODE_DIR", folder, 1);
+  group("tiny code", [&] {
+    check(qld::resolve_code_path("tiny") == base + "/tiny.qct", "bare name found in QLD_CODE_DIR");
+    const Code code = qld::load_code("tiny.qct");
+    check(code.name == "tiny" && code.z == 1 && code.rows == 2 && code.cols == 4 && code.data_cols == 2,
+          "header fields");
+    check(code.circs.size() == 5 && code.circs[2].row == 0 && code.circs[2].col == 2, "circulants sorted");
+    const qld::Encoder encoder(code);
+    check(encoder.encode({1, 1}) == std::vector<uint8_t>({1, 1, 1, 0}), "encode 11");
+    check(encoder.encode({1, 0}) == std::vector<uint8_t>({1, 0, 1, 1}), "encode 10");
+    check(encoder.encode({0, 1}) == std::vector<uint8_t>({0, 1, 0, 1}), "encode 01");
+    check(throws([] { qld::load_code("bad"); }), "shift equal to Z refused");
+    check(throws([] { qld::load_code("missing_code"); }), "missing code refused");
+  });
+  if (saved) {
+    setenv("QLD_CODE_DIR", saved_value.c_str(), 1);
+  } else {
+    unsetenv("QLD_CODE_DIR");
+  }
+  for (const char* name : {"/tiny.qct", "/tiny.gen", "/bad.qct"}) unlink((base + name).c_str());
+  rmdir(folder);
+}
+
+// -----------------------------------------------------------------------------
+// Project codes
+// -----------------------------------------------------------------------------
+std::vector<std::string> project_codes() {
+  const char* environment = std::getenv("QLD_CODE_DIR");
+  const std::string folder =
+      environment != nullptr && *environment != '\0' ? environment : std::string(QLD_SOURCE_DIR) + "/codes";
+  std::vector<std::string> paths;
+  if (DIR* directory = opendir(folder.c_str())) {
+    while (dirent* entry = readdir(directory)) {
+      const std::string name = entry->d_name;
+      if (name.size() > 4 && name.compare(name.size() - 4, 4, ".qct") == 0) paths.push_back(folder + "/" + name);
+    }
+    closedir(directory);
+  }
+  std::sort(paths.begin(), paths.end());
+  if (paths.empty()) check(false, "no .qct code in " + folder);
+  return paths;
+}
+
+// Frame errors over a run, with every CORRECTED result checked on its own.
+// The reset LLR table of +-1 is not used, because with offset 1 every c2v is 0.
+int frame_errors(const Code& code, const qld::Encoder& encoder, double rber, int frames) {
+  DecodeConfig config = make_config(5, 1, 15, 20);
+  config.llr_table = {{6, 6, 6, 6, -6, -6, -6, -6}};
+  int errors = 0;
+  bool syndromes_zero = true;
+  for (int f = 0; f < frames; ++f) {
+    qld::Rng rng(1000 + f);
+    const std::vector<uint8_t> codeword = encoder.encode(random_bits(rng, code.k()));
+    const qld::SenseFrame frame = qld::hard_read(code, codeword, rber, rng);
+    const DecodeResult result = qld::decode(code, config, qld::map_llr(config, frame));
+    if (result.result == qld::RES_CORRECTED) {
+      syndromes_zero = syndromes_zero && qld::syndrome_weight(code, result.hd) == 0;
+    }
+    if (result.result != qld::RES_CORRECTED || result.hd != codeword) ++errors;
+  }
+  check(syndromes_zero, code.name + ": CORRECTED results have zero syndrome at rber " + std::to_string(rber));
+  return errors;
+}
+
+void test_project_codes() {
+  for (const auto& path : project_codes()) {
+    group(path, [&] {
+      const Code code = qld::load_code(path);
+      const qld::Encoder encoder(code);
+      const qld::SlotTable table = qld::compile_code(code);
+      check(table.slots() >= code.cols, code.name + ": compiles");
+
+      // Encoder
+      qld::Rng rng(99);
+      bool zero = true;
+      for (int f = 0; f < 4; ++f) {
+        zero = zero && qld::syndrome_weight(code, encoder.encode(random_bits(rng, code.k()))) == 0;
+      }
+      check(zero, code.name + ": codewords have zero syndrome");
+
+      // Error-free frame
+      const std::vector<uint8_t> codeword = encoder.encode(random_bits(rng, code.k()));
+      const DecodeConfig config;
+      const qld::SenseFrame frame = qld::hard_read(code, codeword, 0.0, rng);
+      const DecodeResult clean = qld::decode(code, config, qld::map_llr(config, frame));
+      check(clean.result == qld::RES_CORRECTED && clean.iterations == 0 && clean.flips == 0 && clean.syn_weight == 0 &&
+                clean.passes.size() == 1 && clean.hd == codeword,
+            code.name + ": error-free frame stops after pass 0");
+
+      // Frame error rate rises with RBER
+      const int low = frame_errors(code, encoder, 1e-3, 40);
+      const int high = frame_errors(code, encoder, 0.15, 40);
+      check(low < high, code.name + ": FER at 1e-3 (" + std::to_string(low) + "/40) below FER at 0.15 (" +
+                            std::to_string(high) + "/40)");
+    });
+  }
+}
+
+}  // namespace
+
+int main() {
+  test_hand_decodes();
+  test_random_decodes();
+  test_syndrome();
+  test_map_llr();
+  test_channel();
+  test_compile_split();
+  test_compile_banks();
+  test_tiny_code();
+  test_project_codes();
+  std::printf("model: %d passed, %d failed\n", passed, failed);
+  return failed == 0 ? 0 : 1;
+}
