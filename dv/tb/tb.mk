@@ -1,0 +1,149 @@
+# =============================================================================
+# tb.mk : top-level Verilator harness and top-level tests
+# =============================================================================
+
+TB_DIR      := dv/tb
+TB_SRC      := $(wildcard $(TB_DIR)/*.cpp)
+TB_HDR      := $(wildcard $(TB_DIR)/*.h)
+TB_RTL      := $(shell grep -v '^+' rtl/qld.f)
+TB_JOBS     ?= 2
+TB_TRACE    ?= 0
+TB_DEPS     := $(TB_SRC) $(TB_HDR) $(TB_RTL) rtl/qld.f model/qld_model.h $(OBJ)/libqldmodel.a
+
+TB_VFLAGS   := --cc --exe --build -j $(TB_JOBS) --threads 1 --top-module qld_top \
+               --assert --x-assign unique --x-initial unique -Wall -Wno-fatal \
+               -CFLAGS "-O2 -std=c++17 -I$(CURDIR)/model -I$(CURDIR)/$(TB_DIR)" \
+               --MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2"
+ifeq ($(TB_TRACE),1)
+TB_VFLAGS   += --trace-fst
+endif
+
+# -----------------------------------------------------------------------------
+# Builds
+# -----------------------------------------------------------------------------
+# $(1) executable, $(2) the words Z NUM_CTX MSG_W NUM_QUEUES MAX_ROWS
+define tb_verilate
+	@mkdir -p $(1).vl
+	$(VERILATOR) $(TB_VFLAGS) -f rtl/qld.f \
+	  -GZ=$(word 1,$(2)) -GNUM_CTX=$(word 2,$(2)) -GMSG_W=$(word 3,$(2)) \
+	  -GNUM_QUEUES=$(word 4,$(2)) -GMAX_ROWS=$(word 5,$(2)) \
+	  -CFLAGS "-DQLD_Z=$(word 1,$(2)) -DQLD_NUM_CTX=$(word 2,$(2)) -DQLD_MSG_W=$(word 3,$(2))" \
+	  -CFLAGS "-DQLD_NUM_QUEUES=$(word 4,$(2)) -DQLD_MAX_ROWS=$(word 5,$(2))" \
+	  --Mdir $(1).vl -o $(abspath $(1)) $(abspath $(TB_SRC)) $(abspath $(OBJ)/libqldmodel.a)
+endef
+
+.PHONY: sim
+
+sim: $(OBJ)/qld_sim
+
+$(OBJ)/qld_sim: $(TB_DEPS)
+	$(call tb_verilate,$@,$(BUILD_default))
+
+# $(OBJ)/cfg_<Z>_<NUM_CTX>_<MSG_W>_<NUM_QUEUES>_<MAX_ROWS>/qld_sim
+$(OBJ)/cfg_%/qld_sim: $(TB_DEPS)
+	$(call tb_verilate,$@,$(subst _, ,$*))
+
+# Executable of a named build of builds.mk
+tb_empty    :=
+tb_space    := $(tb_empty) $(tb_empty)
+tb_sim       = $(OBJ)/cfg_$(subst $(tb_space),_,$(strip $(BUILD_$(1))))/qld_sim
+
+TB_SIM_Z64  := $(call tb_sim,z64)
+TB_SIM_Z128 := $(call tb_sim,z128)
+
+# -----------------------------------------------------------------------------
+# Top-level tests
+# -----------------------------------------------------------------------------
+# Each test names its executable in TOP_BIN_<name> and its options in
+# TOP_ARGS_<name>. The team's run is cut from 400 to 60 frames for CI.
+TOP_NAMES   :=
+
+# default build
+TOP_NAMES   += team
+TOP_BIN_team         := $(OBJ)/qld_sim
+TOP_ARGS_team        := --code r889.qct --sense hard --rber 4e-3 --queues 16 --weights 8,8,4,4,1x12 \
+                        --frames 60 --seed 7
+
+TOP_NAMES   += random
+TOP_BIN_random       := $(OBJ)/qld_sim
+TOP_ARGS_random      := --code r889.qct --rber 5e-3 --queues 6 --weights 4,3,2,1,1,1 --latency-queues 5 \
+                        --tables 4 --bp 0.3 --bp-burst 24 --gap 0.2 --frames 40 --seed 11
+
+TOP_NAMES   += error-free
+TOP_BIN_error-free   := $(OBJ)/qld_sim
+TOP_ARGS_error-free  := --code r889.qct --error-free --full-out --queues 4 --frames 16 --seed 3
+
+TOP_NAMES   += edge
+TOP_BIN_edge         := $(OBJ)/qld_sim
+TOP_ARGS_edge        := --code t_edge.qct --rber 5e-3 --queues 4 --full-out --bp 0.2 --frames 24 --seed 43
+
+TOP_NAMES   += saturated
+TOP_BIN_saturated    := $(OBJ)/qld_sim
+TOP_ARGS_saturated   := --code r889.qct --llr 7,7,7,7,-8,-8,-8,-8 --rber 6.5e-3 --iter-cap 12 \
+                        --queues 4 --frames 12 --seed 5
+
+TOP_NAMES   += short-mix
+TOP_BIN_short-mix    := $(OBJ)/qld_sim
+TOP_ARGS_short-mix   := --code r889.qct --code2 s1632.qct --rber 5e-3 --queues 4 --full-out --bp 0.2 \
+                        --frames 32 --seed 13
+
+TOP_NAMES   += rotate3
+TOP_BIN_rotate3      := $(OBJ)/qld_sim
+TOP_ARGS_rotate3     := --code r889.qct --rber 2e-2 --iter-cap 40 --queues 3 --frames 3 --seed 19
+
+TOP_NAMES   += rotate4
+TOP_BIN_rotate4      := $(OBJ)/qld_sim
+TOP_ARGS_rotate4     := --code r889.qct --rber 2e-2 --iter-cap 40 --queues 4 --latency-queues 3 \
+                        --frames 4 --seed 23
+
+TOP_NAMES   += regs
+TOP_BIN_regs         := $(OBJ)/qld_sim
+TOP_ARGS_regs        := --code r889.qct --code2 s1632.qct --reg-checks --full-out --queues 2 \
+                        --frames 4 --seed 29
+
+TOP_NAMES   += bad-desc
+TOP_BIN_bad-desc     := $(OBJ)/qld_sim
+TOP_ARGS_bad-desc    := --code r889.qct --bad-desc 0.3 --queues 4 --frames 24 --seed 31
+
+TOP_NAMES   += soft
+TOP_BIN_soft         := $(OBJ)/qld_sim
+TOP_ARGS_soft        := --code r889.qct --sense mix --llr 7,7,7,7,-8,-8,-8,-8 --tables 3 --rber 8e-3 \
+                        --queues 4 --bp 0.2 --gap 0.1 --frames 24 --seed 37
+
+# build z64
+TOP_NAMES   += z64-two-ctx
+TOP_BIN_z64-two-ctx  := $(TB_SIM_Z64)
+TOP_ARGS_z64-two-ctx := --code r889_z64.qct --rber 2e-2 --iter-cap 60 --queues 2 --latency-queues 1 \
+                        --frames 2 --seed 41
+
+TOP_NAMES   += z64-random
+TOP_BIN_z64-random   := $(TB_SIM_Z64)
+TOP_ARGS_z64-random  := --code r889_z64.qct --code2 t_edge_z64.qct --rber 4e-3 --queues 4 \
+                        --latency-queues 3 --tables 3 --bp 0.3 --bp-burst 16 --gap 0.2 --frames 48 \
+                        --seed 47
+
+TOP_NAMES   += z64-reset
+TOP_BIN_z64-reset    := $(TB_SIM_Z64)
+TOP_ARGS_z64-reset   := --code r889_z64.qct --rber 4e-3 --queues 4 --bp 0.3 --gap 0.2 \
+                        --reset-at 6000,6001,15000 --frames 40 --seed 59
+
+# build z128
+TOP_NAMES   += z128-random
+TOP_BIN_z128-random  := $(TB_SIM_Z128)
+TOP_ARGS_z128-random := --code r889_z128.qct --code2 s1632_z128.qct --rber 5e-3 --queues 16 \
+                        --latency-queues 15 --tables 2 --bp 0.2 --gap 0.1 --frames 64 --seed 53
+
+define top_rule
+.PHONY: top-$(1)
+top-$(1): $$(TOP_BIN_$(1))
+	$$(TOP_BIN_$(1)) $$(TOP_ARGS_$(1)) +verilator+rand+reset+2
+endef
+
+$(foreach name,$(TOP_NAMES),$(eval $(call top_rule,$(name))))
+
+TOP_TESTS   += $(addprefix top-,$(TOP_NAMES))
+
+# Every executable the top-level tests use, for building them in parallel
+.PHONY: sim-all
+
+sim-all: $(sort $(foreach name,$(TOP_NAMES),$(TOP_BIN_$(name))))

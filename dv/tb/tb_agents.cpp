@@ -1,0 +1,482 @@
+// =============================================================================
+// tb_agents.cpp : descriptor source, sense source and output sink
+// =============================================================================
+
+#include <algorithm>
+#include <cstdio>
+
+#include "tb_bench.h"
+
+namespace tb {
+
+namespace {
+
+uint32_t field(const std::array<uint32_t, AXIS_WORDS>& words, int low, int width) {
+  uint64_t value = 0;
+  for (int i = 0; i < width; ++i) {
+    int bit = low + i;
+    value |= static_cast<uint64_t>((words[bit / 32] >> (bit % 32)) & 1) << i;
+  }
+  return static_cast<uint32_t>(value);
+}
+
+const char* result_name(int result) {
+  static const char* const names[] = {"CORRECTED", "UNCORRECTABLE", "STALLED", "ABORTED"};
+  return result >= 0 && result < 4 ? names[result] : "?";
+}
+
+}  // namespace
+
+// -----------------------------------------------------------------------------
+// Descriptor source
+// -----------------------------------------------------------------------------
+// Only descriptors whose queue shows room are presented, so a full queue
+// never holds the port.
+void Bench::drive_desc() {
+  if (!traffic_ || in_reset_) {
+    top_->desc_valid_i = 0;
+    top_->desc_i       = timing_rng_.next() & ((1ull << 35) - 1);
+    return;
+  }
+
+  if (desc_job_ < 0 && !(options_.gap > 0.0 && timing_rng_.uniform() < options_.gap)) {
+    const uint32_t full = top_->desc_full_o;
+    int eligible[MAX_QUEUES];
+    int count = 0;
+    for (int q = 0; q < options_.queues; ++q) {
+      if (!pending_[q].empty() && !((full >> q) & 1)) eligible[count++] = q;
+    }
+    if (count > 0) desc_job_ = pending_[eligible[timing_rng_.below(count)]].front();
+  }
+
+  if (desc_job_ < 0) {
+    top_->desc_valid_i = 0;
+    top_->desc_i       = timing_rng_.next() & ((1ull << 35) - 1);
+    return;
+  }
+  const Job& job = jobs_[desc_job_];
+  uint64_t desc =
+      static_cast<uint64_t>(job.queue) | (static_cast<uint64_t>(job.id) << 4) |
+      (static_cast<uint64_t>(job.code_slot) << 20) | (static_cast<uint64_t>(job.sense) << 21) |
+      (static_cast<uint64_t>(job.llr_tbl) << 24) | (static_cast<uint64_t>(job.iter_cap) << 27);
+  top_->desc_valid_i = 1;
+  top_->desc_i       = desc;
+}
+
+// A job has surely left its queue once its sense request or, for an invalid
+// descriptor, its status has been seen, so the full bit needs eight others.
+void Bench::sample_desc() {
+  const uint32_t full_bits = top_->desc_full_o;
+  for (int q = 0; q < options_.queues; ++q) {
+    const int most = static_cast<int>(accepted_[q].size()) - left_queue_[q];
+    if (((full_bits >> q) & 1) && most < QUEUE_DEPTH) {
+      fail(nullptr, "queue " + std::to_string(q) + " shows full with at most " +
+                        std::to_string(most) + " descriptors in it");
+    }
+  }
+
+  if (desc_job_ < 0) return;
+  Job& job        = jobs_[desc_job_];
+  const bool full = (static_cast<uint32_t>(top_->desc_full_o) >> job.queue) & 1;
+  if (!top_->desc_ready_o) {
+    if (!full)
+      fail(nullptr,
+           "desc_ready_o low for queue " + std::to_string(job.queue) + ", whose full bit is clear");
+    return;
+  }
+  if (full) fail(&job, "descriptor accepted while its queue shows full");
+  job.accepted         = true;
+  job.arrived_idle     = output_ptr_[job.queue] == accepted_[job.queue].size();
+  job.seq              = next_seq_[job.queue];
+  next_seq_[job.queue] = (next_seq_[job.queue] + 1) & 0xFF;
+  job.accept_cycle     = cycle_;
+  accepted_[job.queue].push_back(job.index);
+  pending_[job.queue].pop_front();
+  desc_job_ = -1;
+}
+
+// -----------------------------------------------------------------------------
+// Sense requests
+// -----------------------------------------------------------------------------
+void Bench::drive_sreq() {
+  sreq_ready_ =
+      traffic_ && !in_reset_ && !(options_.gap > 0.0 && timing_rng_.uniform() < options_.gap);
+  top_->sreq_ready_i = sreq_ready_;
+}
+
+// Jobs of one queue are admitted in order, so a request must name the oldest
+// accepted job of its queue that has not been requested yet.
+void Bench::sample_sreq() {
+  if (!top_->sreq_valid_o || !sreq_ready_) return;
+  const uint64_t request = top_->sreq_o;
+  const int cols         = request & 0xFF;
+  const int latency      = (request >> 8) & 1;
+  const int planes_m1    = (request >> 9) & 0x3;
+  const int gen          = (request >> 11) & 0xF;
+  const int ctx          = (request >> 15) & 0x7;
+  const int queue        = (request >> 18) & 0xF;
+  const int id           = (request >> 22) & 0xFFFF;
+  char text[160];
+
+  if (queue >= options_.queues) {
+    std::snprintf(text, sizeof text, "sense request for unused queue %d (job 0x%04x)", queue, id);
+    fail(nullptr, text);
+    return;
+  }
+  size_t ptr = request_ptr_[queue];
+  while (ptr < accepted_[queue].size() && jobs_[accepted_[queue][ptr]].bad) ++ptr;
+  if (ptr >= accepted_[queue].size()) {
+    std::snprintf(text, sizeof text, "sense request for queue %d job 0x%04x, no accepted job waits",
+                  queue, id);
+    fail(nullptr, text);
+    return;
+  }
+  request_ptr_[queue]   = ptr + 1;
+  Job& job              = jobs_[accepted_[queue][ptr]];
+  const qld::Code& code = codes_[job.code_slot];
+  job.requested         = true;
+  job.ctx               = ctx;
+  ++left_queue_[queue];
+
+  if (id != job.id || cols != code.cols || planes_m1 != job.sense || latency != job.latency) {
+    std::snprintf(
+        text, sizeof text,
+        "sense request job 0x%04x cols %d planes_m1 %d latency %d, expected 0x%04x %d %d %d", id,
+        cols, planes_m1, latency, job.id, code.cols, job.sense, job.latency);
+    fail(&job, text);
+  }
+  if (ctx >= build_.num_ctx) {
+    std::snprintf(text, sizeof text, "sense request names context %d", ctx);
+    fail(&job, text);
+  }
+  for (const Load& load : loads_) {
+    if (load.ctx == ctx) {
+      std::snprintf(text, sizeof text, "context %d requested again while job %d still streams", ctx,
+                    load.job);
+      fail(&job, text);
+    }
+  }
+  // last_gen_ holds the previous generation plus one, 0 before the first load
+  if (last_gen_[ctx] == gen + 1) {
+    std::snprintf(text, sizeof text, "context %d reuses generation %d of its previous load", ctx,
+                  gen);
+    fail(&job, text);
+  }
+  last_gen_[ctx] = gen + 1;
+
+  Load load;
+  load.job     = job.index;
+  load.ctx     = ctx;
+  load.gen     = gen;
+  load.planes  = job.sense + 1;
+  load.cols    = code.cols;
+  load.latency = job.latency;
+  loads_.push_back(load);
+  loads_max_ = std::max(loads_max_, loads_.size());
+}
+
+// -----------------------------------------------------------------------------
+// Sense beats
+// -----------------------------------------------------------------------------
+// A pending latency-class load starts at the next segment boundary. Other
+// loads take turns at random, so their segments interleave.
+void Bench::start_segment() {
+  int pick = -1;
+  for (size_t i = 0; i < loads_.size() && pick < 0; ++i) {
+    if (loads_[i].latency) pick = static_cast<int>(i);
+  }
+  if (pick < 0) pick = static_cast<int>(timing_rng_.below(static_cast<uint32_t>(loads_.size())));
+  const Load& load = loads_[pick];
+  int length =
+      timing_rng_.below(2) ? SEG_BEATS : 1 + static_cast<int>(timing_rng_.below(SEG_BEATS));
+  seg_load_ = pick;
+  seg_left_ = std::min(length, load.cols - load.beat);
+}
+
+void Bench::drive_sense() {
+  if (!traffic_ || in_reset_) {
+    top_->s_axis_tvalid_i = 0;
+    return;
+  }
+  if (beat_held_) return;
+
+  bool idle = options_.gap > 0.0 && timing_rng_.uniform() < options_.gap;
+  if (!idle && seg_load_ < 0 && !loads_.empty()) start_segment();
+  if (idle || seg_load_ < 0) {
+    top_->s_axis_tvalid_i = 0;
+    top_->s_axis_tlast_i  = timing_rng_.below(2);
+    top_->s_axis_tuser_i  = timing_rng_.next() & ((1ull << 33) - 1);
+    for (int w = 0; w < AXIS_WORDS; ++w) top_->s_axis_tdata_i[w] = random_word();
+    return;
+  }
+
+  // bits Z and up carry noise, the block must ignore them
+  const Load& load                  = loads_[seg_load_];
+  const Job& job                    = jobs_[load.job];
+  const std::vector<uint8_t>& plane = job.frame.planes[load.plane];
+  const int z                       = build_.z;
+  const size_t base                 = static_cast<size_t>(load.beat) * z;
+  for (int w = 0; w < AXIS_WORDS; ++w) {
+    uint32_t word = random_word();
+    for (int j = 0; j < 32; ++j) {
+      int bit = 32 * w + j;
+      if (bit >= z) break;
+      word = (word & ~(1u << j)) | (static_cast<uint32_t>(plane[base + bit] & 1) << j);
+    }
+    top_->s_axis_tdata_i[w] = word;
+  }
+  top_->s_axis_tuser_i =
+      static_cast<uint64_t>(load.beat) | (static_cast<uint64_t>(load.plane) << 8) |
+      (static_cast<uint64_t>(load.gen) << 10) | (static_cast<uint64_t>(load.ctx) << 14) |
+      (static_cast<uint64_t>(job.id) << 17);
+  top_->s_axis_tlast_i  = seg_left_ == 1;
+  top_->s_axis_tvalid_i = 1;
+  beat_held_            = true;
+}
+
+void Bench::sample_sense() {
+  if (!beat_held_ || !top_->s_axis_tready_o) return;
+  beat_held_ = false;
+  Load& load = loads_[seg_load_];
+  ++jobs_[load.job].beats_sent;
+  ++load.beat;
+  --seg_left_;
+  if (load.beat == load.cols) {
+    ++load.plane;
+    load.beat = 0;
+  }
+  if (seg_left_ == 0) {
+    if (load.plane == load.planes) loads_.erase(loads_.begin() + seg_load_);
+    seg_load_ = -1;
+  }
+}
+
+// -----------------------------------------------------------------------------
+// Output sink
+// -----------------------------------------------------------------------------
+void Bench::drive_sink() {
+  bool ready = !in_reset_;
+  if (bp_left_ > 0) {
+    --bp_left_;
+    ready = false;
+  } else if (options_.bp > 0.0 && timing_rng_.uniform() < bp_start_) {
+    int length = options_.bp_burst == 1
+                     ? 1
+                     : 1 + static_cast<int>(timing_rng_.below(2 * options_.bp_burst - 1));
+    bp_left_   = length - 1;
+    ready      = false;
+  }
+  top_->m_axis_tready_i = ready;
+}
+
+void Bench::sample_sink() {
+  if (!top_->m_axis_tvalid_o || !top_->m_axis_tready_i) return;
+  const uint32_t user = top_->m_axis_tuser_o;
+  const bool last     = top_->m_axis_tlast_o != 0;
+  const int beat      = user & 0xFF;
+  const bool status   = (user >> 8) & 1;
+  const int queue     = (user >> 9) & 0xF;
+  const int id        = (user >> 13) & 0xFFFF;
+  std::array<uint32_t, AXIS_WORDS> data{};
+  for (int w = 0; w < AXIS_WORDS; ++w) data[w] = top_->m_axis_tdata_o[w];
+  char text[200];
+
+  // segment framing
+  if (seg_open_ && (queue != seg_queue_ || id != seg_job_)) {
+    std::snprintf(text, sizeof text,
+                  "output segment of queue %d job 0x%04x has a beat of queue %d job 0x%04x",
+                  seg_queue_, seg_job_, queue, id);
+    fail(nullptr, text);
+    seg_len_ = 0;
+  }
+  if (!seg_open_) {
+    if (prev_unfinished_ && (queue != prev_queue_ || id != prev_job_)) ++interleaved_;
+    seg_open_  = true;
+    seg_queue_ = queue;
+    seg_job_   = id;
+    seg_len_   = 0;
+  }
+  if (++seg_len_ == SEG_BEATS + 1) fail(nullptr, "output segment longer than 16 beats");
+  if (last) {
+    seg_open_        = false;
+    prev_unfinished_ = !status;
+    prev_queue_      = queue;
+    prev_job_        = id;
+  }
+  if (status && !last) fail(nullptr, "status beat without m_axis_tlast_o");
+
+  // packets of one queue leave in acceptance order, one at a time
+  if (queue >= options_.queues) {
+    std::snprintf(text, sizeof text, "output beat for unused queue %d", queue);
+    fail(nullptr, text);
+    return;
+  }
+  if (output_ptr_[queue] >= accepted_[queue].size()) {
+    std::snprintf(text, sizeof text, "output beat for queue %d job 0x%04x, no job outstanding",
+                  queue, id);
+    fail(nullptr, text);
+    return;
+  }
+  Job& job = jobs_[accepted_[queue][output_ptr_[queue]]];
+  if (id != job.id) {
+    std::snprintf(text, sizeof text, "output beat carries job 0x%04x, queue order expects 0x%04x",
+                  id, job.id);
+    fail(&job, text);
+  }
+
+  if (status) {
+    ++output_ptr_[queue];
+    if (beat != 0) fail(&job, "status beat has a nonzero beat field");
+    finish_job(job, std::vector<uint32_t>(data.begin(), data.end()));
+    return;
+  }
+
+  // data beat
+  const bool want_data = !job.bad && job.expect.result == qld::RES_CORRECTED;
+  const int cols       = out_cols(job);
+  const int column     = job.out_beats++;
+  if (!want_data) {
+    if (column == 0) fail(&job, "data beat for a job the model does not correct");
+    return;
+  }
+  if (beat != column || column >= cols) {
+    std::snprintf(text, sizeof text, "data beat for column %d, expected column %d of %d", beat,
+                  column, cols);
+    fail(&job, text);
+    return;
+  }
+  const int z       = build_.z;
+  const size_t base = static_cast<size_t>(column) * z;
+  int wrong         = 0;
+  int first         = -1;
+  for (int bit = 0; bit < AXIS_BITS; ++bit) {
+    int got  = (data[bit / 32] >> (bit % 32)) & 1;
+    int want = bit < z ? job.expect.hd[base + bit] & 1 : 0;
+    if (got != want) {
+      ++wrong;
+      if (first < 0) first = bit;
+    }
+  }
+  if (options_.full_out) {
+    if (job.out_bits.empty())
+      job.out_bits.assign(static_cast<size_t>(codes_[job.code_slot].n()), 0);
+    for (int bit = 0; bit < z; ++bit) job.out_bits[base + bit] = (data[bit / 32] >> (bit % 32)) & 1;
+  }
+  if (wrong > 0) {
+    if (job.data_errors == 0) {
+      std::snprintf(text, sizeof text, "data beat for column %d has %d wrong bits, first bit %d",
+                    column, wrong, first);
+      fail(&job, text);
+    }
+    ++job.data_errors;
+  }
+}
+
+void Bench::finish_job(Job& job, const std::vector<uint32_t>& record) {
+  std::array<uint32_t, AXIS_WORDS> words{};
+  std::copy(record.begin(), record.end(), words.begin());
+  const uint32_t id    = field(words, 0, 16);
+  const int queue      = static_cast<int>(field(words, 16, 4));
+  const int result     = static_cast<int>(field(words, 20, 2));
+  const int reason     = static_cast<int>(field(words, 22, 3));
+  const int iterations = static_cast<int>(field(words, 25, 8));
+  const int flips      = static_cast<int>(field(words, 33, 16));
+  const int syn_weight = static_cast<int>(field(words, 49, 16));
+  const int seq        = static_cast<int>(field(words, 65, 8));
+  char text[240];
+
+  if (job.bad) ++left_queue_[job.queue];
+  job.done       = true;
+  job.done_cycle = cycle_;
+  job.result     = result;
+  job.iterations = iterations;
+  ++completed_;
+  last_completion_ = cycle_;
+
+  // record framing
+  bool upper_clear = (words[2] >> (STATUS_BITS - 64)) == 0;
+  for (int w = 3; w < AXIS_WORDS; ++w) upper_clear = upper_clear && words[w] == 0;
+  if (!upper_clear) fail(&job, "status beat has bits set above the record");
+  if (id != job.id || queue != job.queue || seq != job.seq) {
+    std::snprintf(text, sizeof text, "status names job 0x%04x queue %d seq %d", id, queue, seq);
+    fail(&job, text);
+  }
+
+  // against the model
+  const int cols = out_cols(job);
+  if (job.bad) {
+    if (result != qld::RES_ABORTED || reason != REASON_DESC) {
+      std::snprintf(text, sizeof text,
+                    "invalid descriptor ended %s reason %d, expected ABORTED DESC",
+                    result_name(result), reason);
+      fail(&job, text);
+    }
+    if (job.out_beats != 0) fail(&job, "invalid descriptor sent data beats");
+  } else {
+    const qld::DecodeResult& expect = job.expect;
+    if (result != expect.result || reason != REASON_NONE || iterations != expect.iterations ||
+        flips != expect.flips || syn_weight != expect.syn_weight) {
+      std::snprintf(text, sizeof text,
+                    "status %s reason %d iterations %d flips %d syn_weight %d, model %s iterations "
+                    "%d flips %d syn_weight %d",
+                    result_name(result), reason, iterations, flips, syn_weight,
+                    result_name(expect.result), expect.iterations, expect.flips, expect.syn_weight);
+      fail(&job, text);
+    }
+    const int want_beats = expect.result == qld::RES_CORRECTED ? cols : 0;
+    if (job.out_beats != want_beats) {
+      std::snprintf(text, sizeof text, "%d data beats before the status, expected %d",
+                    job.out_beats, want_beats);
+      fail(&job, text);
+    }
+  }
+
+  // rules that hold whatever the model says
+  if (result == qld::RES_CORRECTED && syn_weight != 0)
+    fail(&job, "CORRECTED with a nonzero syndrome weight");
+  if (!job.bad && iterations > job.iter_cap) fail(&job, "iterations past the job's cap");
+  if (result == qld::RES_UNCORRECTABLE && iterations != job.iter_cap) {
+    fail(&job, "UNCORRECTABLE before the iteration cap");
+  }
+  if (options_.error_free && !job.bad &&
+      (result != qld::RES_CORRECTED || iterations != 0 || flips != 0)) {
+    fail(&job, "error-free frame did not end CORRECTED after pass 0 with no flips");
+  }
+  if (options_.full_out && result == qld::RES_CORRECTED && job.out_beats == cols &&
+      !job.out_bits.empty()) {
+    check_output_codeword(job, static_cast<uint64_t>(flips));
+  }
+  job.out_bits.clear();
+  job.out_bits.shrink_to_fit();
+
+  if (options_.verbose) {
+    std::printf(
+        "qld_sim: job %d queue %d id 0x%04x seq %d %s iterations %d flips %d syn %d "
+        "cycles %llu%s\n",
+        job.index, job.queue, job.id, job.seq, result_name(result), iterations, flips, syn_weight,
+        static_cast<unsigned long long>(job.done_cycle - job.accept_cycle),
+        job.failed ? " FAILED" : "");
+  }
+}
+
+// Recomputed from the output bits alone, without the model
+void Bench::check_output_codeword(Job& job, uint64_t flips) {
+  const qld::Code& code = codes_[job.code_slot];
+  int weight            = own_syndrome_weight(code, job.out_bits);
+  uint64_t own_flips    = 0;
+  for (int i = 0; i < code.n(); ++i)
+    own_flips += (job.out_bits[i] & 1) != (job.frame.planes[0][i] & 1);
+  char text[128];
+  if (weight != 0) {
+    std::snprintf(text, sizeof text, "full syndrome of the CORRECTED output has weight %d", weight);
+    fail(&job, text);
+  }
+  if (own_flips != flips) {
+    std::snprintf(
+        text, sizeof text, "output differs from the hard read in %llu bits, status says %llu",
+        static_cast<unsigned long long>(own_flips), static_cast<unsigned long long>(flips));
+    fail(&job, text);
+  }
+}
+
+}  // namespace tb

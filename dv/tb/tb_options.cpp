@@ -1,0 +1,248 @@
+// =============================================================================
+// tb_options.cpp : command line of qld_sim
+// =============================================================================
+
+#include <algorithm>
+#include <cstdio>
+#include <cstdlib>
+#include <sstream>
+
+#include "tb_bench.h"
+
+namespace tb {
+
+namespace {
+
+bool to_long(const std::string& text, long long& value) {
+  if (text.empty()) return false;
+  char* end = nullptr;
+  value     = std::strtoll(text.c_str(), &end, 0);
+  return *end == '\0';
+}
+
+bool to_double(const std::string& text, double& value) {
+  if (text.empty()) return false;
+  char* end = nullptr;
+  value     = std::strtod(text.c_str(), &end);
+  return *end == '\0';
+}
+
+std::vector<std::string> split(const std::string& text, char separator) {
+  std::vector<std::string> items;
+  std::stringstream stream(text);
+  std::string item;
+  while (std::getline(stream, item, separator)) items.push_back(item);
+  return items;
+}
+
+// A weight list item is W or WxN (N copies of W)
+bool parse_weights(const std::string& text, std::vector<int>& weights) {
+  for (const std::string& item : split(text, ',')) {
+    long long weight = 0;
+    long long count  = 1;
+    size_t cross     = item.find('x');
+    if (cross == std::string::npos) {
+      if (!to_long(item, weight)) return false;
+    } else if (!to_long(item.substr(0, cross), weight) || !to_long(item.substr(cross + 1), count)) {
+      return false;
+    }
+    if (weight < 1 || weight > 255 || count < 1 || count > MAX_QUEUES) return false;
+    for (long long i = 0; i < count; ++i) weights.push_back(static_cast<int>(weight));
+  }
+  return !weights.empty();
+}
+
+bool parse_int_list(const std::string& text, std::vector<int>& values) {
+  for (const std::string& item : split(text, ',')) {
+    long long value = 0;
+    if (!to_long(item, value)) return false;
+    values.push_back(static_cast<int>(value));
+  }
+  return true;
+}
+
+bool parse_sense(const std::string& text, int& sense) {
+  static const char* const names[] = {"hard", "soft1", "soft2", "soft3"};
+  for (int i = 0; i < 4; ++i) {
+    if (text == names[i]) {
+      sense = i;
+      return true;
+    }
+  }
+  if (text == "mix") {
+    sense = SENSE_MIX;
+    return true;
+  }
+  return false;
+}
+
+}  // namespace
+
+void print_usage() {
+  std::printf(
+      "usage: qld_sim [options] [+verilator+...]\n"
+      "  --code NAME             code of slot 0 (default r889.qct)\n"
+      "  --code2 NAME            code of slot 1, jobs pick a slot at random\n"
+      "  --sense MODE            hard, soft1, soft2, soft3 or mix (default hard)\n"
+      "  --rber X                raw bit error rate of the hard read (default 4e-3)\n"
+      "  --error-free            no channel errors\n"
+      "  --queues N              queues in use, jobs go round robin (default 16)\n"
+      "  --weights LIST          queue weights, W or WxN items (default all 1)\n"
+      "  --latency-queues LIST   queues of the latency class\n"
+      "  --frames N              jobs in the run (default 400)\n"
+      "  --seed N                seed of stimulus and timing (default 7)\n"
+      "  --iter-cap N            iteration cap of every job (default 20)\n"
+      "  --offset N              offset O of both code slots (default 1)\n"
+      "  --limit N               v2c limit L of both code slots (default 2^(MSG_W-1)-1)\n"
+      "  --llr e0,...,e7         LLR table 0 (default 4,3,2,1,-4,-3,-2,-1)\n"
+      "  --tables N              LLR tables in use, 1 to 8 (tables 1 and up are random)\n"
+      "  --bp P                  fraction of cycles with output back-pressure\n"
+      "  --bp-burst N            mean length of a back-pressure burst (default 1)\n"
+      "  --gap P                 probability of an idle cycle on every input\n"
+      "  --bad-desc P            probability of an invalid descriptor\n"
+      "  --full-out              output every block column and check the full syndrome\n"
+      "  --reg-checks            check reset values, register errors and code-table reads\n"
+      "  --reset-at LIST         assert reset at these cycles after traffic starts\n"
+      "  --max-cycles N          fail after N cycles (default from the frame count)\n"
+      "  --watchdog N            fail after N cycles without a completed job (default 100000)\n"
+      "  --trace-fst FILE        write an FST trace (build with TB_TRACE=1)\n"
+      "  --verbose               one line per job\n");
+}
+
+bool parse_options(int argc, char** argv, Options& options, std::string& error) {
+  bool weights_given = false;
+  for (int i = 1; i < argc; ++i) {
+    std::string name = argv[i];
+    if (name.rfind("+", 0) == 0) continue;
+
+    // flags
+    if (name == "--error-free") {
+      options.error_free = true;
+      continue;
+    }
+    if (name == "--full-out") {
+      options.full_out = true;
+      continue;
+    }
+    if (name == "--reg-checks") {
+      options.reg_checks = true;
+      continue;
+    }
+    if (name == "--verbose") {
+      options.verbose = true;
+      continue;
+    }
+    if (name == "--help" || name == "-h") {
+      print_usage();
+      std::exit(0);
+    }
+
+    // options with a value
+    if (i + 1 >= argc) {
+      error = "missing value for " + name;
+      return false;
+    }
+    std::string value = argv[++i];
+    long long number  = 0;
+    double real       = 0.0;
+    bool ok           = true;
+    if (name == "--code") {
+      options.code = value;
+    } else if (name == "--code2") {
+      options.code2 = value;
+    } else if (name == "--sense") {
+      ok = parse_sense(value, options.sense);
+    } else if (name == "--rber") {
+      ok           = to_double(value, real) && real >= 0.0 && real < 0.5;
+      options.rber = real;
+    } else if (name == "--queues") {
+      ok             = to_long(value, number) && number >= 1 && number <= MAX_QUEUES;
+      options.queues = static_cast<int>(number);
+    } else if (name == "--weights") {
+      options.weights.clear();
+      ok            = parse_weights(value, options.weights);
+      weights_given = true;
+    } else if (name == "--latency-queues") {
+      options.latency_queues.clear();
+      ok = parse_int_list(value, options.latency_queues);
+    } else if (name == "--frames") {
+      ok             = to_long(value, number) && number >= 1 && number <= 1000000;
+      options.frames = static_cast<int>(number);
+    } else if (name == "--seed") {
+      ok           = to_long(value, number) && number >= 0;
+      options.seed = static_cast<uint64_t>(number);
+    } else if (name == "--iter-cap") {
+      ok               = to_long(value, number) && number >= 0 && number <= 255;
+      options.iter_cap = static_cast<int>(number);
+    } else if (name == "--offset") {
+      ok             = to_long(value, number) && number >= 0 && number <= 31;
+      options.offset = static_cast<int>(number);
+    } else if (name == "--limit") {
+      ok            = to_long(value, number) && number >= 0 && number <= 31;
+      options.limit = static_cast<int>(number);
+    } else if (name == "--llr") {
+      std::vector<int> entries;
+      ok = parse_int_list(value, entries) && entries.size() == 8;
+      for (int e = 0; ok && e < 8; ++e) {
+        ok             = entries[e] >= -8 && entries[e] <= 7 && ((e >= 4) == (entries[e] < 0));
+        options.llr[e] = entries[e];
+      }
+    } else if (name == "--tables") {
+      ok             = to_long(value, number) && number >= 1 && number <= LLR_TABLES;
+      options.tables = static_cast<int>(number);
+    } else if (name == "--bp") {
+      ok         = to_double(value, real) && real >= 0.0 && real < 1.0;
+      options.bp = real;
+    } else if (name == "--bp-burst") {
+      ok               = to_long(value, number) && number >= 1 && number <= 100000;
+      options.bp_burst = static_cast<int>(number);
+    } else if (name == "--gap") {
+      ok          = to_double(value, real) && real >= 0.0 && real < 1.0;
+      options.gap = real;
+    } else if (name == "--bad-desc") {
+      ok               = to_double(value, real) && real >= 0.0 && real <= 1.0;
+      options.bad_desc = real;
+    } else if (name == "--reset-at") {
+      std::vector<int> cycles;
+      ok = parse_int_list(value, cycles);
+      for (int cycle : cycles) {
+        ok = ok && cycle > 0;
+        options.reset_at.push_back(static_cast<uint64_t>(cycle));
+      }
+      std::sort(options.reset_at.begin(), options.reset_at.end());
+    } else if (name == "--max-cycles") {
+      ok                 = to_long(value, number) && number > 0;
+      options.max_cycles = static_cast<uint64_t>(number);
+    } else if (name == "--watchdog") {
+      ok               = to_long(value, number) && number > 0;
+      options.watchdog = static_cast<uint64_t>(number);
+    } else if (name == "--trace-fst") {
+      options.trace = value;
+    } else {
+      error = "unknown option " + name;
+      return false;
+    }
+    if (!ok) {
+      error = "bad value '" + value + "' for " + name;
+      return false;
+    }
+  }
+
+  // cross checks
+  if (!weights_given) options.weights.assign(options.queues, 1);
+  if (static_cast<int>(options.weights.size()) != options.queues) {
+    error = "--weights lists " + std::to_string(options.weights.size()) + " queues, --queues is " +
+            std::to_string(options.queues);
+    return false;
+  }
+  for (int queue : options.latency_queues) {
+    if (queue < 0 || queue >= options.queues) {
+      error = "latency queue " + std::to_string(queue) + " is not in use";
+      return false;
+    }
+  }
+  if (options.error_free) options.rber = 0.0;
+  return true;
+}
+
+}  // namespace tb
