@@ -1,0 +1,512 @@
+// =============================================================================
+// qld_intake.sv : register file, descriptor queues and tables
+// =============================================================================
+
+`include "qld_assert.svh"
+
+module qld_intake
+  import qld_pkg::*;
+#(
+    parameter int unsigned Z          = 256,
+    parameter int unsigned NUM_CTX    = 4,
+    parameter int unsigned MSG_W      = 5,
+    parameter int unsigned NUM_QUEUES = 16,
+    parameter int unsigned MAX_ROWS   = 20
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // APB4 completer
+    input  logic              psel_i,
+    input  logic              penable_i,
+    input  logic              pwrite_i,
+    input  logic [APB_AW-1:0] paddr_i,
+    input  logic [APB_DW-1:0] pwdata_i,
+    input  logic [       3:0] pstrb_i,
+    input  logic [       2:0] pprot_i,
+    output logic              pready_o,
+    output logic [APB_DW-1:0] prdata_o,
+    output logic              pslverr_o,
+
+    // Descriptor port
+    input  logic                   desc_valid_i,
+    output logic                   desc_ready_o,
+    input  desc_t                  desc_i,
+    output logic  [NUM_QUEUES-1:0] desc_full_o,
+
+    // Queue heads
+    output logic  [NUM_QUEUES-1:0]            head_valid_o,
+    output desc_t [NUM_QUEUES-1:0]            head_desc_o,
+    output logic  [NUM_QUEUES-1:0][SEQ_W-1:0] head_seq_o,
+    input  logic  [NUM_QUEUES-1:0]            head_pop_i,
+
+    // Configuration
+    output queue_cfg_t [NUM_QUEUES-1:0]                             queue_cfg_o,
+    output code_cfg_t  [CODE_SLOTS-1:0]                             code_cfg_o,
+    output logic       [LLR_TABLES-1:0][LLR_ENTRIES-1:0][LLR_W-1:0] llr_tables_o,
+
+    // Context table
+    input ctx_info_t [NUM_CTX-1:0] ctx_info_i,
+
+    // Code table access
+    output logic                     ctab_req_o,
+    output logic                     ctab_write_o,
+    output logic                     ctab_code_o,
+    output logic        [SLOT_W-1:0] ctab_slot_o,
+    output slot_entry_t              ctab_wdata_o,
+    input  logic                     ctab_gnt_i,
+    input  logic                     ctab_rvalid_i,
+    input  slot_entry_t              ctab_rdata_i,
+
+    output logic irq_o
+);
+
+  // ---------------------------------------------------------------------------
+  // Constants
+  // ---------------------------------------------------------------------------
+  localparam int unsigned PTR_W = $clog2(QUEUE_DEPTH);
+  localparam int unsigned LEVEL_W = PTR_W + 1;
+  localparam int unsigned LANE_W = $bits(lane_entry_t);
+  localparam int unsigned ARITH_USE = MSG_W - 1;
+  localparam int unsigned TABLE_WORDS = LANES + 1;
+
+  localparam logic [APB_DW-1:0] ID_VALUE = 32'h514C_4401;
+  localparam logic [APB_DW-1:0] BUILD_VALUE = {
+    5'd0, 5'(MAX_ROWS), 5'(NUM_QUEUES), 3'(MSG_W), 4'(NUM_CTX), 10'(Z)
+  };
+
+  // Entries 0 to 3 reset to +1 and entries 4 to 7 to -1
+  localparam logic [APB_DW-1:0] LLR_RESET = 32'hFFFF_1111;
+  localparam logic [APB_DW-1:0] LLR_SIGN_MASK = 32'h8888_8888;
+  localparam logic [APB_DW-1:0] LLR_SIGN_RULE = 32'h8888_0000;
+
+  localparam logic [QUEUE_W:0] QUEUE_LIMIT = (QUEUE_W + 1)'(NUM_QUEUES);
+  localparam logic [ARITH_W-1:0] ARITH_MASK = ARITH_W'((1 << ARITH_USE) - 1);
+  localparam logic [7:0] WEIGHT_RESET = 8'd1;
+
+  typedef enum logic [3:0] {
+    REG_NONE,
+    REG_ID,
+    REG_BUILD,
+    REG_CTX_BUSY,
+    REG_QUEUE_CFG,
+    REG_QUEUE_LEVEL,
+    REG_LLR_TABLE,
+    REG_CODE_CTRL,
+    REG_CODE_GEOM,
+    REG_CODE_SLOTS,
+    REG_CODE_ARITH,
+    REG_CODE_TABLE
+  } reg_e;
+
+  // ---------------------------------------------------------------------------
+  // Context status
+  // ---------------------------------------------------------------------------
+  logic [NUM_CTX-1:0] ctx_busy;
+
+  for (genvar ctx = 0; ctx < NUM_CTX; ctx++) begin : g_ctx_busy
+    assign ctx_busy[ctx] = (ctx_info_i[ctx].state != CTX_FREE);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Address decode
+  // ---------------------------------------------------------------------------
+  reg_e               reg_sel;
+  logic [QUEUE_W-1:0] reg_queue;
+  logic [  TBL_W-1:0] reg_table;
+  logic               reg_code;
+  logic [ SLOT_W-1:0] reg_slot;
+  logic [        2:0] reg_word;
+
+  assign reg_queue = paddr_i[2+:QUEUE_W];
+  assign reg_table = paddr_i[2+:TBL_W];
+  assign reg_word  = paddr_i[4:2];
+  assign reg_slot  = paddr_i[5+:SLOT_W];
+  assign reg_code  = (paddr_i[15:14] == 2'b01) ? paddr_i[13] : paddr_i[5];
+
+  always_comb begin
+    reg_sel = REG_NONE;
+    if (paddr_i[1:0] == 2'b00) begin
+      if (paddr_i[15:14] == 2'b01) begin
+        if (32'(reg_word) < TABLE_WORDS) begin
+          reg_sel = REG_CODE_TABLE;
+        end
+      end else if (paddr_i[15:4] == 12'h000) begin
+        unique case (paddr_i[3:2])
+          2'd0:    reg_sel = REG_ID;
+          2'd1:    reg_sel = REG_BUILD;
+          2'd2:    reg_sel = REG_CTX_BUSY;
+          default: reg_sel = REG_NONE;
+        endcase
+      end else if (paddr_i[15:6] == 10'h004) begin
+        if ({1'b0, reg_queue} < QUEUE_LIMIT) begin
+          reg_sel = REG_QUEUE_CFG;
+        end
+      end else if (paddr_i[15:6] == 10'h005) begin
+        if ({1'b0, reg_queue} < QUEUE_LIMIT) begin
+          reg_sel = REG_QUEUE_LEVEL;
+        end
+      end else if (paddr_i[15:5] == 11'h010) begin
+        reg_sel = REG_LLR_TABLE;
+      end else if (paddr_i[15:6] == 10'h00C) begin
+        unique case (reg_word)
+          3'd0:    reg_sel = REG_CODE_CTRL;
+          3'd1:    reg_sel = REG_CODE_GEOM;
+          3'd2:    reg_sel = REG_CODE_SLOTS;
+          3'd3:    reg_sel = REG_CODE_ARITH;
+          default: reg_sel = REG_NONE;
+        endcase
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Register state
+  // ---------------------------------------------------------------------------
+  queue_cfg_t  [NUM_QUEUES-1:0]              queue_cfg_q;
+  code_cfg_t   [CODE_SLOTS-1:0]              code_cfg_q;
+  logic        [LLR_TABLES-1:0][ APB_DW-1:0] llr_q;
+  lane_entry_t [     LANES-1:0]              stage_q;
+  logic        [NUM_QUEUES-1:0][LEVEL_W-1:0] level_q;
+
+  assign queue_cfg_o = queue_cfg_q;
+  assign code_cfg_o  = code_cfg_q;
+
+  for (genvar t = 0; t < LLR_TABLES; t++) begin : g_llr_out
+    assign llr_tables_o[t] = llr_q[t];
+  end
+
+  // ---------------------------------------------------------------------------
+  // Access rules
+  // ---------------------------------------------------------------------------
+  logic code_enabled;
+  logic write_error;
+  logic access_error;
+  logic llr_sign_ok;
+
+  assign code_enabled = code_cfg_q[reg_code].enable;
+  assign llr_sign_ok  = (pwdata_i & LLR_SIGN_MASK) == LLR_SIGN_RULE;
+
+  always_comb begin
+    write_error = (pstrb_i != 4'hF);
+    unique case (reg_sel)
+      REG_ID, REG_BUILD, REG_CTX_BUSY, REG_QUEUE_LEVEL: write_error = 1'b1;
+      REG_LLR_TABLE: if (!llr_sign_ok) write_error = 1'b1;
+      REG_CODE_GEOM, REG_CODE_SLOTS, REG_CODE_ARITH, REG_CODE_TABLE: begin
+        if (code_enabled) write_error = 1'b1;
+      end
+      default: ;
+    endcase
+  end
+
+  assign access_error = (reg_sel == REG_NONE) || (pwrite_i && write_error);
+
+  // ---------------------------------------------------------------------------
+  // Read mux
+  // ---------------------------------------------------------------------------
+  logic       [ APB_DW-1:0] read_value;
+  queue_cfg_t               sel_queue_cfg;
+  logic       [LEVEL_W-1:0] sel_level;
+  code_cfg_t                sel_code_cfg;
+
+  always_comb begin
+    sel_queue_cfg = '0;
+    sel_level     = '0;
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      if (reg_queue == QUEUE_W'(q)) begin
+        sel_queue_cfg = queue_cfg_q[q];
+        sel_level     = level_q[q];
+      end
+    end
+  end
+
+  assign sel_code_cfg = code_cfg_q[reg_code];
+
+  always_comb begin
+    read_value = '0;
+    unique case (reg_sel)
+      REG_ID:          read_value = ID_VALUE;
+      REG_BUILD:       read_value = BUILD_VALUE;
+      REG_CTX_BUSY:    read_value[NUM_CTX-1:0] = ctx_busy;
+      REG_QUEUE_CFG: begin
+        read_value[0]    = sel_queue_cfg.enable;
+        read_value[1]    = sel_queue_cfg.latency;
+        read_value[15:8] = sel_queue_cfg.weight;
+      end
+      REG_QUEUE_LEVEL: read_value[LEVEL_W-1:0] = sel_level;
+      REG_LLR_TABLE:   read_value = llr_q[reg_table];
+      REG_CODE_CTRL: begin
+        read_value[0] = sel_code_cfg.enable;
+        read_value[1] = sel_code_cfg.full_out;
+      end
+      REG_CODE_GEOM: begin
+        read_value[ROW_W-1:0] = sel_code_cfg.rows;
+        read_value[15:8]      = sel_code_cfg.cols;
+        read_value[23:16]     = sel_code_cfg.data_cols;
+      end
+      REG_CODE_SLOTS:  read_value[NSLOT_W-1:0] = sel_code_cfg.slots;
+      REG_CODE_ARITH: begin
+        read_value[ARITH_W-1:0] = sel_code_cfg.offset;
+        read_value[8+:ARITH_W]  = sel_code_cfg.limit;
+      end
+      default:         read_value = '0;
+    endcase
+  end
+
+  // ---------------------------------------------------------------------------
+  // APB transfer control
+  // ---------------------------------------------------------------------------
+  // A transfer is decoded in the first cycle it is seen with psel_i high and
+  // answered one cycle later, which is the access phase of a normal transfer.
+  // Word 4 of CODE_TABLE is posted to the sequencer, and the next transfer
+  // waits only if that write has not been granted yet.
+  logic                     pready_q;
+  logic                     pslverr_q;
+  logic        [APB_DW-1:0] prdata_q;
+  logic                     ctab_req_q;
+  logic                     ctab_write_q;
+  logic                     ctab_code_q;
+  logic        [SLOT_W-1:0] ctab_slot_q;
+  slot_entry_t              ctab_wdata_q;
+  logic                     read_wait_q;
+  logic        [       2:0] read_word_q;
+  logic                     start;
+  logic                     reg_write;
+  logic                     table_read;
+  logic                     table_commit;
+  logic                     table_stage;
+
+  assign start        = psel_i && !pready_q && !ctab_req_q && !read_wait_q;
+  assign reg_write    = start && pwrite_i && !access_error;
+  assign table_read   = start && !pwrite_i && !access_error && (reg_sel == REG_CODE_TABLE);
+  assign table_commit = reg_write && (reg_sel == REG_CODE_TABLE) && (reg_word == 3'(LANES));
+  assign table_stage  = reg_write && (reg_sel == REG_CODE_TABLE) && (32'(reg_word) < LANES);
+
+  assign pready_o     = pready_q;
+  assign pslverr_o    = pslverr_q;
+  assign prdata_o     = prdata_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pready_q    <= 1'b0;
+      pslverr_q   <= 1'b0;
+      prdata_q    <= '0;
+      read_wait_q <= 1'b0;
+      read_word_q <= '0;
+    end else begin
+      pready_q  <= 1'b0;
+      pslverr_q <= 1'b0;
+
+      if (start && !table_read) begin
+        pready_q  <= 1'b1;
+        pslverr_q <= access_error;
+        prdata_q  <= (pwrite_i || access_error) ? '0 : read_value;
+      end
+
+      if (table_read) begin
+        read_wait_q <= 1'b1;
+        read_word_q <= reg_word;
+      end
+
+      if (read_wait_q && ctab_rvalid_i) begin
+        read_wait_q <= 1'b0;
+        pready_q    <= 1'b1;
+        prdata_q    <= '0;
+        if (read_word_q == 3'(LANES)) begin
+          prdata_q[COL_W-1:0] <= ctab_rdata_i.col;
+          prdata_q[COL_W]     <= ctab_rdata_i.split_first;
+        end else begin
+          prdata_q[LANE_W-1:0] <= ctab_rdata_i.lane[read_word_q[1:0]];
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Code table port
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ctab_req_q   <= 1'b0;
+      ctab_write_q <= 1'b0;
+      ctab_code_q  <= 1'b0;
+      ctab_slot_q  <= '0;
+      ctab_wdata_q <= '0;
+      stage_q      <= '0;
+    end else begin
+      if (ctab_req_q && ctab_gnt_i) begin
+        ctab_req_q <= 1'b0;
+      end
+
+      if (table_stage) begin
+        stage_q[reg_word[1:0]] <= pwdata_i[LANE_W-1:0];
+      end
+
+      if (table_read || table_commit) begin
+        ctab_req_q   <= 1'b1;
+        ctab_write_q <= table_commit;
+        ctab_code_q  <= reg_code;
+        ctab_slot_q  <= reg_slot;
+      end
+
+      if (table_commit) begin
+        ctab_wdata_q.split_first <= pwdata_i[COL_W];
+        ctab_wdata_q.col         <= pwdata_i[COL_W-1:0];
+        ctab_wdata_q.lane        <= stage_q;
+      end
+    end
+  end
+
+  assign ctab_req_o   = ctab_req_q;
+  assign ctab_write_o = ctab_write_q;
+  assign ctab_code_o  = ctab_code_q;
+  assign ctab_slot_o  = ctab_slot_q;
+  assign ctab_wdata_o = ctab_wdata_q;
+
+  // ---------------------------------------------------------------------------
+  // Configuration registers
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        queue_cfg_q[q].enable  <= 1'b0;
+        queue_cfg_q[q].latency <= 1'b0;
+        queue_cfg_q[q].weight  <= WEIGHT_RESET;
+      end
+      for (int t = 0; t < LLR_TABLES; t++) begin
+        llr_q[t] <= LLR_RESET;
+      end
+      code_cfg_q <= '0;
+    end else if (reg_write) begin
+      unique case (reg_sel)
+        REG_QUEUE_CFG: begin
+          for (int q = 0; q < NUM_QUEUES; q++) begin
+            if (reg_queue == QUEUE_W'(q)) begin
+              queue_cfg_q[q].enable  <= pwdata_i[0];
+              queue_cfg_q[q].latency <= pwdata_i[1];
+              queue_cfg_q[q].weight  <= pwdata_i[15:8];
+            end
+          end
+        end
+        REG_LLR_TABLE:  llr_q[reg_table] <= pwdata_i;
+        REG_CODE_CTRL: begin
+          code_cfg_q[reg_code].enable   <= pwdata_i[0];
+          code_cfg_q[reg_code].full_out <= pwdata_i[1];
+        end
+        REG_CODE_GEOM: begin
+          code_cfg_q[reg_code].rows      <= pwdata_i[ROW_W-1:0];
+          code_cfg_q[reg_code].cols      <= pwdata_i[15:8];
+          code_cfg_q[reg_code].data_cols <= pwdata_i[23:16];
+        end
+        REG_CODE_SLOTS: code_cfg_q[reg_code].slots <= pwdata_i[NSLOT_W-1:0];
+        REG_CODE_ARITH: begin
+          code_cfg_q[reg_code].offset <= pwdata_i[ARITH_W-1:0] & ARITH_MASK;
+          code_cfg_q[reg_code].limit  <= pwdata_i[8+:ARITH_W] & ARITH_MASK;
+        end
+        default:        ;
+      endcase
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Descriptor queues
+  // ---------------------------------------------------------------------------
+  desc_t [NUM_QUEUES-1:0][QUEUE_DEPTH-1:0]            fifo_desc_q;
+  logic  [NUM_QUEUES-1:0][QUEUE_DEPTH-1:0][SEQ_W-1:0] fifo_seq_q;
+  logic  [NUM_QUEUES-1:0][      PTR_W-1:0]            wr_ptr_q;
+  logic  [NUM_QUEUES-1:0][      PTR_W-1:0]            rd_ptr_q;
+  logic  [NUM_QUEUES-1:0][      SEQ_W-1:0]            next_seq_q;
+  logic  [NUM_QUEUES-1:0]                             full;
+  logic  [NUM_QUEUES-1:0]                             push;
+  logic                                               desc_in_range;
+  logic                                               desc_queue_full;
+
+  for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_full
+    assign full[q] = (level_q[q] == LEVEL_W'(QUEUE_DEPTH));
+  end
+
+  assign desc_in_range = ({1'b0, desc_i.queue} < QUEUE_LIMIT);
+
+  always_comb begin
+    desc_queue_full = 1'b0;
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      if (desc_i.queue == QUEUE_W'(q)) begin
+        desc_queue_full = full[q];
+      end
+    end
+  end
+
+  // A descriptor naming a queue that is not built is taken and dropped, so it
+  // cannot block the port. The port is closed only while rst_ni is low.
+  assign desc_ready_o = rst_ni && !desc_queue_full;
+  assign desc_full_o  = full;
+
+  for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_queue
+    assign push[q] = desc_valid_i && desc_ready_o && desc_in_range && (desc_i.queue == QUEUE_W'(q));
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        wr_ptr_q[q]   <= '0;
+        rd_ptr_q[q]   <= '0;
+        level_q[q]    <= '0;
+        next_seq_q[q] <= '0;
+      end else begin
+        if (push[q]) begin
+          wr_ptr_q[q]   <= wr_ptr_q[q] + 1'b1;
+          next_seq_q[q] <= next_seq_q[q] + 1'b1;
+        end
+        if (head_pop_i[q]) begin
+          rd_ptr_q[q] <= rd_ptr_q[q] + 1'b1;
+        end
+        if (push[q] && !head_pop_i[q]) begin
+          level_q[q] <= level_q[q] + 1'b1;
+        end else if (!push[q] && head_pop_i[q]) begin
+          level_q[q] <= level_q[q] - 1'b1;
+        end
+      end
+    end
+
+    // Queue storage is data only and is read only below the level
+    always_ff @(posedge clk_i) begin
+      if (push[q]) begin
+        fifo_desc_q[q][wr_ptr_q[q]] <= desc_i;
+        fifo_seq_q[q][wr_ptr_q[q]]  <= next_seq_q[q];
+      end
+    end
+
+    assign head_valid_o[q] = (level_q[q] != '0);
+    assign head_desc_o[q]  = fifo_desc_q[q][rd_ptr_q[q]];
+    assign head_seq_o[q]   = fifo_seq_q[q][rd_ptr_q[q]];
+  end
+
+  assign irq_o = 1'b0;
+
+  // ---------------------------------------------------------------------------
+  // Unused inputs
+  // ---------------------------------------------------------------------------
+  // pprot_i carries no meaning here, and penable_i is implied by the one-cycle
+  // response after the decode cycle
+  logic unused_inputs;
+  assign unused_inputs = ^{pprot_i, penable_i};
+
+  // ---------------------------------------------------------------------------
+  // Checks
+  // ---------------------------------------------------------------------------
+  logic ctab_stall;
+  assign ctab_stall = ctab_req_o && !ctab_gnt_i;
+
+  `QLD_ASSERT(a_push_not_full, (push & full) == '0)
+  `QLD_ASSERT(a_pop_not_empty, (head_pop_i & ~head_valid_o) == '0)
+  `QLD_ASSERT(a_ready_in_access, pready_q |-> psel_i && penable_i)
+  `QLD_ASSERT(a_ctab_held, ctab_stall |=> ctab_req_o)
+  `QLD_ASSERT(a_ctab_stable, ctab_stall |=> $stable({ctab_write_o, ctab_code_o, ctab_slot_o}))
+  `QLD_ASSERT(a_ctab_data_stable, ctab_stall |=> $stable(ctab_wdata_o))
+  `QLD_ASSERT(a_rvalid_expected, ctab_rvalid_i |-> read_wait_q)
+  `QLD_ASSERT(a_no_write_enabled, ctab_req_o && ctab_write_o |-> !code_cfg_q[ctab_code_o].enable)
+  `QLD_ASSERT_KNOWN(a_pready_known, pready_o)
+  `QLD_ASSERT_KNOWN(a_desc_ready_known, desc_ready_o)
+  `QLD_ASSERT_KNOWN(a_head_valid_known, head_valid_o)
+  `QLD_COVER(c_table_wait, ctab_req_o && !ctab_gnt_i)
+  `QLD_COVER(c_queue_full, |full)
+
+endmodule
