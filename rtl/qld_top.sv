@@ -180,6 +180,7 @@ module qld_top
     .queue_cfg_o  (queue_cfg),
     .code_cfg_o   (code_cfg),
     .llr_tables_o (llr_tables),
+    .ctx_info_i   (ctx_info),
     .ctab_req_o   (ctab_req),
     .ctab_write_o (ctab_write),
     .ctab_code_o  (ctab_code),
