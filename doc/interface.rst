@@ -191,7 +191,8 @@ slot is set, each in m_axis_tdata_o[Z-1:0] with bit i for codeword bit c x Z + i
 and zeros above. A packet moves in segments of up to 16 beats, and
 m_axis_tlast_o marks the last beat of every segment. The status beat always
 ends a segment. Segments of different jobs may interleave, but the packets of
-one queue leave in sequence order with no overlap. The beat tag is given in
+one queue leave in sequence order with no overlap. At every segment boundary a
+latency-class job that is ready to send goes first. The beat tag is given in
 Table 6.
 
 .. table:: Table 6. Output beat tag (out_user_t)
@@ -306,6 +307,21 @@ or more wait states.
    0x0000                           ID            RO      0x514C_4401
    0x0004                           BUILD         RO      Build parameters (Table 10)
    0x0008                           CTX_BUSY      RO      Bit x set while context x is not free
+   0x0020                           QUANTUM       RW      [15:0] slots credited per weight unit and round (reset 64)
+   0x0024                           BUCKET_RATE   RW      [15:0] token refill in 1/256 slot per cycle (reset 0)
+   0x0028                           BUCKET_DEPTH  RW      [15:0] token bucket depth in slots (reset 0)
+   0x002C                           BUCKET_LEVEL  RO      [15:0] whole tokens in the bucket
+   0x0800                           PERF_CTRL     WO      [0] snapshot, [1] clear (Table 13)
+   0x0804                           PERF_CYCLES   RO      Cycles
+   0x0808                           PERF_ISSUE    RO      Cycles that issued a slot
+   0x080C                           PERF_OCC1     RO      Cycles with exactly one context occupied
+   0x0810                           PERF_OCC1_ISS RO      Of those, cycles that issued a slot
+   0x0814                           PERF_OCC2     RO      Cycles with two or more contexts occupied
+   0x0818                           PERF_OCC2_ISS RO      Of those, cycles that issued a slot
+   0x081C                           PERF_GRANTED  RO      Credit granted to all queues, in slots
+   0x0820                           PERF_FORFEIT  RO      Credit forfeited by all queues, in slots
+   0x0840 + 4q                      PERF_CHARGED  RO      Slots charged to queue q
+   0x0880 + 4q                      QUEUE_DEFICIT RO      Deficit of queue q in slots, signed
    0x0100 + 4q                      QUEUE_CFG     RW      Queue q configuration (Table 11)
    0x0140 + 4q                      QUEUE_LEVEL   RO      [3:0] descriptors waiting in queue q
    0x0200 + 4t                      LLR_TABLE     RW      Entry e of table t in bits 4e+3:4e
@@ -316,7 +332,8 @@ or more wait states.
    0x4000 + 0x2000k + 32s + 4w      CODE_TABLE    RW      Word w (0 to 4) of slot s of code slot k
    ===============================  ============  ======  =====================================
 
-Queue registers exist for q below NUM_QUEUES. Bits of the offset and limit
+Queue registers (QUEUE_CFG, QUEUE_LEVEL, PERF_CHARGED and QUEUE_DEFICIT)
+exist for q below NUM_QUEUES. Bits of the offset and limit
 fields above MSG_W - 2 are ignored on write and read as 0.
 
 .. table:: Table 10. BUILD register
@@ -391,7 +408,67 @@ The distance of 9 slots in step 3 is the distance between the read and the
 write of a sign word, and keeping the two in different banks lets each bank be
 a one-port RAM.
 
-8. Reset
+7.3 Performance Counters
+------------------------
+
+The counters are 32 bits wide and wrap. They count from reset, and every read
+returns the value captured by the latest snapshot, so counters read one after
+another belong to the same cycle. A context is occupied from the first slot of
+its first pass to the decision of its final pass, so a context that is loading,
+or done and waiting for output, is not occupied. The control bits are given in
+Table 13.
+
+.. table:: Table 13. PERF_CTRL register
+
+   =====  ========  ==============================================================
+   Bit    Field     Effect of writing 1
+   =====  ========  ==============================================================
+   0      snapshot  Every counter and deficit is copied to its readable register
+   1      clear     Every counter returns to 0 (credit totals and deficits do not)
+   =====  ========  ==============================================================
+
+8. Scheduling
+=============
+
+8.1 Admission
+-------------
+
+A free context admits the head descriptor of an enabled queue. Latency-class
+queues come first. The highest context is reserved for latency-class jobs.
+Latency-class jobs may also take a shared context, but only while no bulk
+queue has a descriptor waiting, so latency work can never hold every context
+while bulk work waits. Bulk heads are admitted in order of deficit, largest
+first.
+
+8.2 Fair Share
+--------------
+
+Every issued slot is charged to the queue of its job, latency class included,
+and lowers that queue's deficit by one. A queue is backlogged while it has a
+descriptor waiting or a job admitted and not yet decided. When no backlogged
+queue has a positive deficit, a round begins and every backlogged queue gains
+weight x QUANTUM slots. A queue that stops being backlogged forfeits a positive
+deficit and keeps a negative one. The credit granted therefore always equals
+the slots charged, plus the credit forfeited, plus the sum of the deficits.
+
+At every pass boundary the next pass is chosen among the contexts that can
+start at once. A latency-class context goes first while the token bucket holds
+at least one pass of slots of its code. Otherwise the context whose queue has
+the largest deficit goes first. The token bucket gains BUCKET_RATE / 256 slots
+every cycle up to BUCKET_DEPTH and loses one slot for every latency-class slot
+issued, down to zero.
+
+8.3 Chasing
+-----------
+
+A latency-class hard job may start pass 0 while its plane is still loading,
+and a bulk hard job may do so when nothing else can start. A slot issues only
+once its block column has been written, and a bubble issues otherwise. A chased
+pass that issues 32 bubbles in a row is abandoned and run again from its first
+slot once the load is complete, so a paused sense source never holds the
+pipeline.
+
+9. Reset
 ========
 
 While rst_ni is low every job, count, queue and context is lost without a
