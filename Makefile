@@ -25,6 +25,7 @@ include model/model.mk
 include dv/tb/tb.mk
 include syn/synth.mk
 include $(sort $(wildcard dv/unit/*/unit.mk))
+include dv/mutants/mutants.mk
 
 clean:
 	rm -rf $(OBJ) build model/qld_ref
