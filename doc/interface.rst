@@ -283,9 +283,12 @@ decisions, syndrome weight and flips belong to pass p.
 
 After pass p the job ends CORRECTED when the syndrome weight is 0, so an
 error-free frame stops after pass 0. Otherwise it ends UNCORRECTABLE when p
-equals iter_cap. The status record reports p as iterations and the flips and
-syndrome weight of pass p. A CORRECTED job outputs the hard decisions of its
-final pass.
+equals iter_cap. Otherwise it ends STALLED when STALL_PASSES is not 0 and the
+last STALL_PASSES passes have each failed to set a new minimum of the syndrome
+weight. The minimum starts at the weight of pass 0, and a pass sets a new
+minimum only when its weight is strictly lower. The status record reports p as
+iterations and the flips and syndrome weight of pass p. A CORRECTED job outputs
+the hard decisions of its final pass.
 
 7. Registers
 ============
@@ -311,6 +314,8 @@ or more wait states.
    0x0024                           BUCKET_RATE   RW      [15:0] token refill in 1/256 slot per cycle (reset 0)
    0x0028                           BUCKET_DEPTH  RW      [15:0] token bucket depth in slots (reset 0)
    0x002C                           BUCKET_LEVEL  RO      [15:0] whole tokens in the bucket
+   0x0030                           STALL_PASSES  RW      [7:0] stall limit in passes, 0 disables (reset 0)
+   0x0034                           LOAD_TIMEOUT  RW      [19:0] cycles without a beat while loading (reset 65,536)
    0x0800                           PERF_CTRL     WO      [0] snapshot, [1] clear (Table 13)
    0x0804                           PERF_CYCLES   RO      Cycles
    0x0808                           PERF_ISSUE    RO      Cycles that issued a slot
