@@ -418,9 +418,11 @@ a one-port RAM.
 
 The counters are 32 bits wide and wrap. They count from reset, and every read
 returns the value captured by the latest snapshot, so counters read one after
-another belong to the same cycle. A context is occupied from the first slot of
-its first pass to the decision of its final pass, so a context that is loading,
-or done and waiting for output, is not occupied. The control bits are given in
+another belong to the same cycle. A context is occupied from the cycle in which
+the first slot of its first pass issues to the decision of its final pass. A
+chased pass 0 therefore counts as occupied while its load completes, and a
+context that is loading with no pass started, or done and waiting for output,
+is not occupied. The control bits are given in
 Table 13.
 
 .. table:: Table 13. PERF_CTRL register
@@ -429,7 +431,9 @@ Table 13.
    Bit    Field     Effect of writing 1
    =====  ========  ==============================================================
    0      snapshot  Every counter and deficit is copied to its readable register
-   1      clear     Every counter returns to 0 (credit totals and deficits do not)
+   1      clear     PERF_CYCLES, PERF_ISSUE and the occupancy counters return to 0.
+                    The credit counters (PERF_GRANTED, PERF_FORFEIT, PERF_CHARGED)
+                    and the deficits are kept, so credit stays conserved
    =====  ========  ==============================================================
 
 8. Scheduling
