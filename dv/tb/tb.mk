@@ -11,7 +11,7 @@ TB_TRACE    ?= 0
 TB_DEPS     := $(TB_SRC) $(TB_HDR) $(TB_RTL) rtl/qld.f model/qld_model.h $(OBJ)/libqldmodel.a
 
 TB_VFLAGS   := --cc --exe --build -j $(TB_JOBS) --threads 1 --top-module qld_top \
-               --assert --x-assign unique --x-initial unique -Wall -Wno-fatal \
+               --assert --x-assign unique --x-initial unique -Wno-fatal \
                -CFLAGS "-O2 -std=c++17 -I$(CURDIR)/model -I$(CURDIR)/$(TB_DIR)" \
                --MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2"
 ifeq ($(TB_TRACE),1)
@@ -48,8 +48,10 @@ tb_empty    :=
 tb_space    := $(tb_empty) $(tb_empty)
 tb_sim       = $(OBJ)/cfg_$(subst $(tb_space),_,$(strip $(BUILD_$(1))))/qld_sim
 
-TB_SIM_Z64  := $(call tb_sim,z64)
-TB_SIM_Z128 := $(call tb_sim,z128)
+TB_SIM_Z64    := $(call tb_sim,z64)
+TB_SIM_Z64C3  := $(call tb_sim,z64c3)
+TB_SIM_Z128   := $(call tb_sim,z128)
+TB_SIM_LAYOUT := $(call tb_sim,layout)
 
 # -----------------------------------------------------------------------------
 # Top-level tests
@@ -127,11 +129,133 @@ TOP_BIN_z64-reset    := $(TB_SIM_Z64)
 TOP_ARGS_z64-reset   := --code r889_z64.qct --rber 4e-3 --queues 4 --bp 0.3 --gap 0.2 \
                         --reset-at 6000,6001,15000 --frames 40 --seed 59
 
+TOP_NAMES   += z64-error-free
+TOP_BIN_z64-error-free  := $(TB_SIM_Z64)
+TOP_ARGS_z64-error-free := --code r889_z64.qct --error-free --full-out --queues 4 --bp 0.2 --frames 16 \
+                           --seed 79
+
+# Two latency queues and two bulk queues, all kept full, on two contexts
+TOP_NAMES   += latency-admit
+TOP_BIN_latency-admit   := $(TB_SIM_Z64)
+TOP_ARGS_latency-admit  := --code r889_z64.qct --rber 5e-3 --queues 4 --latency-queues 0,1 \
+                           --queue-jobs 24,24,16,16 --gap 0.05 --frames 80 --seed 71
+
+TOP_NAMES   += fullqueue
+TOP_BIN_fullqueue       := $(TB_SIM_Z64)
+TOP_ARGS_fullqueue      := --code r889_z64.qct --rber 4e-3 --queues 4 --full-queue 2 --frames 48 \
+                           --seed 73
+
+# build z64c3
+TOP_NAMES   += z64c3-random
+TOP_BIN_z64c3-random    := $(TB_SIM_Z64C3)
+TOP_ARGS_z64c3-random   := --code r889_z64.qct --code2 s1632_z64.qct --rber 4e-3 --queues 7 \
+                           --weights 4,4,2,2,1,1,1 --latency-queues 6 --tables 3 --bp 0.3 --bp-burst 16 \
+                           --gap 0.2 --frames 56 --seed 61
+
+# build layout
+TOP_NAMES   += layout
+TOP_BIN_layout          := $(TB_SIM_LAYOUT)
+TOP_ARGS_layout         := --code l824_z16.qct --rber 1e-2 --queues 4 --latency-queues 3 --full-out \
+                           --bp 0.2 --gap 0.1 --frames 200 --seed 67
+
 # build z128
+TOP_NAMES   += z128-edge
+TOP_BIN_z128-edge       := $(TB_SIM_Z128)
+TOP_ARGS_z128-edge      := --code t_edge_z128.qct --rber 5e-3 --queues 8 --full-out --bp 0.2 \
+                           --frames 96 --seed 83
+
 TOP_NAMES   += z128-random
 TOP_BIN_z128-random  := $(TB_SIM_Z128)
 TOP_ARGS_z128-random := --code r889_z128.qct --code2 s1632_z128.qct --rber 5e-3 --queues 16 \
                         --latency-queues 15 --tables 2 --bp 0.2 --gap 0.1 --frames 64 --seed 53
+
+# -----------------------------------------------------------------------------
+# Targets of the requirements
+# -----------------------------------------------------------------------------
+# Each scenario prints "target <name>(<scenario>): measured X, target Y, met or
+# missed". A miss does not fail the run, a functional error does. Run them
+# with make -k so that every scenario reports.
+TARGET_NAMES :=
+
+# issue rate: several contexts busy, one alone, one beside a load, one beside
+# a context held by output back-pressure
+TARGET_NAMES += util-multi
+TARGET_BIN_util-multi   := $(OBJ)/qld_sim
+TARGET_ARGS_util-multi  := --code r889.qct --rber 1e-2 --iter-cap 30 --queues 6 --frames 24 --perf \
+                           --name multi --seed 101
+
+TARGET_NAMES += util-one
+TARGET_BIN_util-one     := $(OBJ)/qld_sim
+TARGET_ARGS_util-one    := --code r889.qct --rber 2e-2 --iter-cap 60 --queues 1 --frames 1 \
+                           --exact-charge --name one --seed 103
+
+TARGET_NAMES += util-load
+TARGET_BIN_util-load    := $(OBJ)/qld_sim
+TARGET_ARGS_util-load   := --code r889.qct --queues 2 --queue-jobs 1,6 --queue-rber 2e-2,4e-3 \
+                           --queue-cap 60,20 --queue-gap 0,0.9 --perf --name beside-load --seed 107
+
+TARGET_NAMES += util-output
+TARGET_BIN_util-output  := $(OBJ)/qld_sim
+TARGET_ARGS_util-output := --code r889.qct --queues 2 --queue-jobs 1,4 --queue-rber 2e-2,4e-3 \
+                           --queue-cap 60,20 --bp 0.9 --bp-burst 2000 --perf --name beside-output \
+                           --seed 109
+
+# fair share: the team's run in full, and fewer queues than contexts
+TARGET_NAMES += share-team
+TARGET_BIN_share-team   := $(OBJ)/qld_sim
+TARGET_ARGS_share-team  := --code r889.qct --sense hard --rber 4e-3 --queues 16 --weights 8,8,4,4,1x12 \
+                           --frames 400 --seed 7 --share-window 20000 --name team
+
+TARGET_NAMES += share-two
+TARGET_BIN_share-two    := $(OBJ)/qld_sim
+TARGET_ARGS_share-two   := --code r889.qct --rber 4e-3 --queues 2 --weights 3,1 --queue-jobs 150,50 \
+                           --share-window 20000 --name two-queues --seed 113
+
+# latency bound: every bulk context on capped 60-iteration jobs, one bulk
+# queue correcting and reloading, latency jobs released at random phases
+TARGET_NAMES += latency-hard
+TARGET_BIN_latency-hard  := $(OBJ)/qld_sim
+TARGET_ARGS_latency-hard := --code r889.qct --queues 4 --latency-queues 3 --queue-jobs 16,16,24,50 \
+                            --queue-rber 2e-2,2e-2,7.5e-3,4e-3 --queue-cap 60,60,60,20 \
+                            --latency-gap 200:2500 --bucket-rate 128 --bucket-depth 4096 \
+                            --latency-target --perf --name hard-bulk --seed 127
+
+# CI-sized versions on the z64c3 build, in TOP_TESTS once the counters,
+# the fair scheduler and the token bucket are built
+TOP_PENDING  :=
+
+TOP_PENDING  += util
+TOP_BIN_util         := $(TB_SIM_Z64C3)
+TOP_ARGS_util        := --code r889_z64.qct --rber 1e-2 --iter-cap 30 --queues 4 --frames 16 --perf \
+                        --name ci --seed 131
+
+TOP_PENDING  += share
+TOP_BIN_share        := $(TB_SIM_Z64C3)
+TOP_ARGS_share       := --code r889_z64.qct --rber 4e-3 --queues 4 --weights 4,2,1,1 \
+                        --queue-jobs 64,32,16,16 --share-window 20000 --name ci --seed 137
+
+TOP_PENDING  += latency
+TOP_BIN_latency      := $(TB_SIM_Z64C3)
+TOP_ARGS_latency     := --code r889_z64.qct --queues 3 --latency-queues 2 --queue-jobs 6,8,20 \
+                        --queue-rber 2e-2,7.5e-3,4e-3 --queue-cap 60,60,20 --latency-gap 200:2500 \
+                        --bucket-rate 128 --bucket-depth 4096 --latency-target --perf --name ci \
+                        --seed 139
+
+define target_rule
+.PHONY: target-$(1)
+target-$(1): $$(TARGET_BIN_$(1))
+	$$(TARGET_BIN_$(1)) $$(TARGET_ARGS_$(1)) +verilator+rand+reset+2
+endef
+
+$(foreach name,$(TARGET_NAMES),$(eval $(call target_rule,$(name))))
+
+.PHONY: target-util target-share target-latency
+
+target-util: $(addprefix target-,$(filter util-%,$(TARGET_NAMES)))
+target-share: $(addprefix target-,$(filter share-%,$(TARGET_NAMES)))
+target-latency: $(addprefix target-,$(filter latency-%,$(TARGET_NAMES)))
+
+TARGET_TESTS += target-util target-share target-latency
 
 define top_rule
 .PHONY: top-$(1)
@@ -139,7 +263,7 @@ top-$(1): $$(TOP_BIN_$(1))
 	$$(TOP_BIN_$(1)) $$(TOP_ARGS_$(1)) +verilator+rand+reset+2
 endef
 
-$(foreach name,$(TOP_NAMES),$(eval $(call top_rule,$(name))))
+$(foreach name,$(TOP_NAMES) $(TOP_PENDING),$(eval $(call top_rule,$(name))))
 
 TOP_TESTS   += $(addprefix top-,$(TOP_NAMES))
 

@@ -31,7 +31,29 @@ const char* result_name(int result) {
 // Descriptor source
 // -----------------------------------------------------------------------------
 // Only descriptors whose queue shows room are presented, so a full queue
-// never holds the port.
+// never holds the port. Latency jobs with a release gap wait for the previous
+// one of their queue to finish.
+bool Bench::desc_eligible(int queue) const {
+  if (pending_[queue].empty()) return false;
+  if ((static_cast<uint32_t>(top_->desc_full_o) >> queue) & 1) return false;
+  if (options_.latency_gap_max > 0 && is_latency(queue) &&
+      (outstanding_[queue] > 0 || cycle_ < release_[queue])) {
+    return false;
+  }
+  const bool directed = queue == options_.full_queue;
+  switch (full_phase_) {
+    case FullPhase::FILL:
+      return directed && accepted_[queue].size() < QUEUE_DEPTH;
+    case FullPhase::HOLD:
+    case FullPhase::RESUME:
+      return false;
+    case FullPhase::OTHERS:
+      return !directed;
+    default:
+      return true;
+  }
+}
+
 void Bench::drive_desc() {
   if (!traffic_ || in_reset_) {
     top_->desc_valid_i = 0;
@@ -40,11 +62,10 @@ void Bench::drive_desc() {
   }
 
   if (desc_job_ < 0 && !(options_.gap > 0.0 && timing_rng_.uniform() < options_.gap)) {
-    const uint32_t full = top_->desc_full_o;
     int eligible[MAX_QUEUES];
     int count = 0;
     for (int q = 0; q < options_.queues; ++q) {
-      if (!pending_[q].empty() && !((full >> q) & 1)) eligible[count++] = q;
+      if (desc_eligible(q)) eligible[count++] = q;
     }
     if (count > 0) desc_job_ = pending_[eligible[timing_rng_.below(count)]].front();
   }
@@ -93,6 +114,103 @@ void Bench::sample_desc() {
   accepted_[job.queue].push_back(job.index);
   pending_[job.queue].pop_front();
   desc_job_ = -1;
+  ++outstanding_[job.queue];
+  if (!job.bad) ++waiting_[job.queue];
+  if (full_phase_ == FullPhase::OTHERS && job.queue != options_.full_queue) ++full_others_;
+
+  // every bulk context already holds a bulk job
+  if (job.latency) {
+    int bulk = 0;
+    for (int c = 0; c < build_.num_ctx; ++c) bulk += ctx_job_[c] >= 0 && !jobs_[ctx_job_[c]].latency;
+    job.contended = bulk == build_.num_ctx - 1;
+  }
+}
+
+// Directed case: queue full_queue is disabled and filled to eight, a ninth
+// descriptor for it is held on the port, other queues then flow while it stays
+// full, and the ninth goes in once the queue is enabled and drains.
+void Bench::full_queue_step() {
+  if (full_phase_ == FullPhase::OFF || full_phase_ == FullPhase::DONE || in_reset_) return;
+  const int q     = options_.full_queue;
+  const bool full = (static_cast<uint32_t>(top_->desc_full_o) >> q) & 1;
+  char text[160];
+
+  switch (full_phase_) {
+    case FullPhase::FILL:
+      if (accepted_[q].size() < QUEUE_DEPTH || desc_job_ >= 0) break;
+      full_phase_ = FullPhase::HOLD;
+      full_since_ = cycle_;
+      desc_job_   = pending_[q].front();
+      {
+        BackgroundAccess access;
+        access.addr = REG_QUEUE_LEVEL + 4 * q;
+        access.done = [this, q](const ApbResult& result) {
+          ++full_level_reads_;
+          if (result.error || result.rdata != QUEUE_DEPTH) {
+            char message[120];
+            std::snprintf(message, sizeof message,
+                          "QUEUE_LEVEL of full queue %d reads %u (pslverr %d), expected %d", q,
+                          result.rdata, result.error, QUEUE_DEPTH);
+            fail(nullptr, message);
+          }
+        };
+        background_.push_back(std::move(access));
+      }
+      std::printf("qld_sim: cycle %llu: queue %d holds 8, ninth descriptor presented\n",
+                  static_cast<unsigned long long>(cycle_), q);
+      break;
+
+    case FullPhase::HOLD:
+    case FullPhase::OTHERS:
+      if (!full) {
+        std::snprintf(text, sizeof text,
+                      "disabled queue %d holds 8 descriptors, desc_full_o bit is clear", q);
+        fail(nullptr, text);
+        full_phase_ = FullPhase::DONE;
+        break;
+      }
+      if (full_phase_ == FullPhase::HOLD) {
+        if (cycle_ - full_since_ < FULL_HOLD_CYCLES) break;
+        full_phase_  = FullPhase::OTHERS;
+        desc_job_    = -1;
+        full_others_ = 0;
+        break;
+      }
+      {
+        bool others_left = false;
+        for (int other = 0; other < options_.queues; ++other)
+          others_left = others_left || (other != q && !pending_[other].empty());
+        if ((full_others_ < FULL_OTHERS && others_left) || desc_job_ >= 0) break;
+      }
+      std::printf("qld_sim: cycle %llu: %d descriptors of other queues taken, queue %d enabled\n",
+                  static_cast<unsigned long long>(cycle_), full_others_, q);
+      {
+        BackgroundAccess access;
+        access.write = true;
+        access.addr  = REG_QUEUE_CFG + 4 * q;
+        access.data  = 1u | (is_latency(q) ? 2u : 0u) |
+                      (static_cast<uint32_t>(options_.weights[q]) << 8);
+        access.done  = [this, q](const ApbResult& result) {
+          if (result.error) fail(nullptr, "QUEUE_CFG write to enable the full queue failed");
+          enabled_at_[q] = result.cycle;
+        };
+        background_.push_back(std::move(access));
+      }
+      full_phase_ = FullPhase::RESUME;
+      desc_job_   = pending_[q].front();
+      break;
+
+    case FullPhase::RESUME:
+      if (desc_job_ >= 0) break;
+      full_phase_ = FullPhase::DONE;
+      std::printf("qld_sim: cycle %llu: ninth descriptor of queue %d accepted\n",
+                  static_cast<unsigned long long>(cycle_), q);
+      if (full_level_reads_ != 1) fail(nullptr, "QUEUE_LEVEL of the full queue was not read");
+      break;
+
+    default:
+      break;
+  }
 }
 
 // -----------------------------------------------------------------------------
@@ -136,7 +254,9 @@ void Bench::sample_sreq() {
   const qld::Code& code = codes_[job.code_slot];
   job.requested         = true;
   job.ctx               = ctx;
+  job.request_cycle     = sreq_since_;
   ++left_queue_[queue];
+  --waiting_[queue];
 
   if (id != job.id || cols != code.cols || planes_m1 != job.sense || latency != job.latency) {
     std::snprintf(
@@ -148,6 +268,33 @@ void Bench::sample_sreq() {
   if (ctx >= build_.num_ctx) {
     std::snprintf(text, sizeof text, "sense request names context %d", ctx);
     fail(&job, text);
+    return;
+  }
+  if (!job.latency && ctx == build_.num_ctx - 1) {
+    std::snprintf(text, sizeof text, "bulk job admitted to context %d, reserved for latency jobs",
+                  ctx);
+    fail(&job, text);
+  }
+  if (ctx_job_[ctx] >= 0) {
+    std::snprintf(text, sizeof text, "context %d admitted job %d before job %d sent its status",
+                  ctx, job.index, ctx_job_[ctx]);
+    fail(&job, text);
+  }
+  ctx_job_[ctx] = job.index;
+
+  // shared contexts taken while both classes had descriptors waiting
+  if (ctx < build_.num_ctx - 1) {
+    bool latency_waits = false;
+    bool bulk_waits    = false;
+    for (int q = 0; q < options_.queues; ++q) {
+      if (waiting_[q] > 0 && is_latency(q)) latency_waits = true;
+      if (waiting_[q] > 0 && !is_latency(q) && enabled_at_[q] != UINT64_MAX) bulk_waits = true;
+    }
+    if (latency_waits && bulk_waits) {
+      ++contested_;
+      contested_bulk_ += !job.latency;
+      if (job.latency && contested_latency_at_ == 0) contested_latency_at_ = sreq_since_;
+    }
   }
   for (const Load& load : loads_) {
     if (load.ctx == ctx) {
@@ -200,7 +347,9 @@ void Bench::drive_sense() {
   }
   if (beat_held_) return;
 
-  bool idle = options_.gap > 0.0 && timing_rng_.uniform() < options_.gap;
+  double gap = options_.gap;
+  if (seg_load_ >= 0) gap = queue_gap(jobs_[loads_[seg_load_].job].queue);
+  bool idle = gap > 0.0 && timing_rng_.uniform() < gap;
   if (!idle && seg_load_ < 0 && !loads_.empty()) start_segment();
   if (idle || seg_load_ < 0) {
     top_->s_axis_tvalid_i = 0;
@@ -388,6 +537,13 @@ void Bench::finish_job(Job& job, const std::vector<uint32_t>& record) {
   if (job.bad) ++left_queue_[job.queue];
   job.done       = true;
   job.done_cycle = cycle_;
+  --outstanding_[job.queue];
+  if (job.requested && job.ctx >= 0 && job.ctx < build_.num_ctx && ctx_job_[job.ctx] == job.index)
+    ctx_job_[job.ctx] = -1;
+  if (options_.latency_gap_max > 0 && job.latency) {
+    const uint32_t span = static_cast<uint32_t>(options_.latency_gap_max - options_.latency_gap_min);
+    release_[job.queue] = cycle_ + options_.latency_gap_min + timing_rng_.below(span + 1);
+  }
   job.result     = result;
   job.iterations = iterations;
   ++completed_;

@@ -141,8 +141,12 @@ void Bench::reset_in_traffic() {
     output_ptr_[q]  = 0;
     next_seq_[q]    = 0;
     left_queue_[q]  = 0;
+    waiting_[q]     = 0;
+    outstanding_[q] = 0;
+    release_[q]     = 0;
   }
   desc_job_ = -1;
+  ctx_job_.fill(-1);
   loads_.clear();
   last_gen_.fill(0);
   seg_load_  = -1;
@@ -190,6 +194,7 @@ void Bench::check_stability() {
   if (sreq_held_ && (!top_->sreq_valid_o || sreq != sreq_last_)) {
     fail(nullptr, "sense request dropped or changed before it was accepted");
   }
+  if (top_->sreq_valid_o && !sreq_held_) sreq_since_ = cycle_;
   sreq_held_ = top_->sreq_valid_o && !top_->sreq_ready_i;
   sreq_last_ = sreq;
 
@@ -234,7 +239,7 @@ void Bench::sample_apb() {
   }
   if (apb_phase_ != ApbPhase::ACCESS) return;
   if (top_->pready_o) {
-    if (polling_) {
+    if (background_busy_ && !apb_write_ && apb_addr_ == REG_CTX_BUSY) {
       poll_expect_ = 0;
       for (const Job& job : jobs_) {
         if (job.requested && !job.done) poll_expect_ |= 1u << job.ctx;
@@ -242,6 +247,7 @@ void Bench::sample_apb() {
     }
     apb_result_.rdata = top_->prdata_o;
     apb_result_.error = top_->pslverr_o != 0;
+    apb_result_.cycle = cycle_;
     apb_phase_        = ApbPhase::IDLE;
     apb_pending_      = false;
     apb_done_         = true;
@@ -255,30 +261,54 @@ void Bench::sample_apb() {
   }
 }
 
-// CTX_BUSY is read in the background during traffic to see how many contexts
-// work at once
-void Bench::service_poll(bool start) {
-  if (polling_ && apb_done_) {
-    polling_            = false;
-    const uint32_t busy = apb_result_.rdata;
-    if (apb_result_.error || apb_result_.waits != 0)
-      fail(nullptr, "CTX_BUSY read failed during traffic");
-    if (busy >> build_.num_ctx) fail(nullptr, "CTX_BUSY shows a context the build does not have");
-    if ((busy & poll_expect_) != poll_expect_) {
-      char text[96];
-      std::snprintf(text, sizeof text, "CTX_BUSY reads 0x%02x while contexts 0x%02x hold jobs",
-                    busy, poll_expect_);
-      fail(nullptr, text);
-    }
-    busy_max_ = std::max(busy_max_, __builtin_popcount(busy));
+// -----------------------------------------------------------------------------
+// Background APB accesses
+// -----------------------------------------------------------------------------
+// Accesses made during traffic run one at a time in order. With nothing else
+// queued, CTX_BUSY is read every 64 cycles to see how many contexts work at once.
+void Bench::service_background(bool poll) {
+  if (background_busy_ && apb_done_) {
+    background_busy_        = false;
+    BackgroundAccess access = std::move(background_.front());
+    background_.pop_front();
+    if (access.done) access.done(apb_result_);
   }
-  if (start && !polling_ && cycle_ % 64 == 0) {
-    apb_write_   = false;
-    apb_addr_    = REG_CTX_BUSY;
-    apb_result_  = ApbResult{};
-    apb_pending_ = true;
-    apb_done_    = false;
-    polling_     = true;
+
+  if (poll && background_.empty() && cycle_ % 64 == 0) {
+    BackgroundAccess access;
+    access.addr = REG_CTX_BUSY;
+    access.done = [this](const ApbResult& result) {
+      const uint32_t busy = result.rdata;
+      if (result.error || result.waits != 0) fail(nullptr, "CTX_BUSY read failed during traffic");
+      if (busy >> build_.num_ctx) fail(nullptr, "CTX_BUSY shows a context the build does not have");
+      if ((busy & poll_expect_) != poll_expect_) {
+        char text[96];
+        std::snprintf(text, sizeof text, "CTX_BUSY reads 0x%02x while contexts 0x%02x hold jobs",
+                      busy, poll_expect_);
+        fail(nullptr, text);
+      }
+      busy_max_ = std::max(busy_max_, __builtin_popcount(busy));
+    };
+    background_.push_back(std::move(access));
+  }
+
+  if (!background_busy_ && !background_.empty() && !stopped()) {
+    const BackgroundAccess& access = background_.front();
+    apb_write_                     = access.write;
+    apb_addr_                      = access.addr;
+    apb_data_                      = access.data;
+    apb_strb_                      = 0xF;
+    apb_result_                    = ApbResult{};
+    apb_pending_                   = true;
+    apb_done_                      = false;
+    background_busy_               = true;
+  }
+}
+
+void Bench::run_background() {
+  while ((background_busy_ || !background_.empty()) && !stopped()) {
+    tick();
+    service_background(false);
   }
 }
 
@@ -375,11 +405,34 @@ bool Bench::program() {
 
   for (size_t k = 0; k < codes_.size(); ++k) program_code(static_cast<int>(k));
 
-  // queues
+  // scheduling
+  const struct {
+    int value;
+    uint32_t addr;
+    const char* name;
+  } scheduling[] = {{options_.quantum, REG_QUANTUM, "QUANTUM"},
+                    {options_.bucket_rate, REG_BUCKET_RATE, "BUCKET_RATE"},
+                    {options_.bucket_depth, REG_BUCKET_DEPTH, "BUCKET_DEPTH"}};
+  for (const auto& reg : scheduling) {
+    if (reg.value < 0) continue;
+    write_reg(reg.addr, static_cast<uint32_t>(reg.value));
+    expect_reg(reg.addr, static_cast<uint32_t>(reg.value), reg.name);
+  }
+
+  // Counters are captured before any queue is enabled, so every slot of the
+  // run falls between this snapshot and the last one.
+  if (options_.perf) {
+    request_snapshot();
+    run_background();
+  }
+
+  // queues, the directed full queue starts disabled
   for (int q = 0; q < options_.queues; ++q) {
     uint32_t config =
         1u | (is_latency(q) ? 2u : 0u) | (static_cast<uint32_t>(options_.weights[q]) << 8);
+    if (q == options_.full_queue) config &= ~1u;
     write_reg(REG_QUEUE_CFG + 4 * q, config);
+    enabled_at_[q] = (config & 1u) ? cycle_ : UINT64_MAX;
     expect_reg(REG_QUEUE_CFG + 4 * q, config, "QUEUE_CFG");
   }
 
@@ -510,6 +563,8 @@ int Bench::run() {
 
   make_jobs();
   for (const Job& job : jobs_) pending_[job.queue].push_back(job.index);
+  ctx_job_.fill(-1);
+  if (options_.full_queue >= 0) full_phase_ = FullPhase::FILL;
 
   // Descriptors may arrive while firmware programs the block, because queues
   // are enabled last. Register checks need the queues empty, so they wait.
@@ -521,18 +576,29 @@ int Bench::run() {
     last_completion_     = cycle_;
     uint64_t max_cycles  = options_.max_cycles;
     if (max_cycles == 0) {
+      int cap = options_.iter_cap;
+      for (int q = 0; q < options_.queues; ++q) cap = std::max(cap, queue_cap(q));
       max_cycles = cycle_ + 200000 +
-                   static_cast<uint64_t>(options_.frames) * ((options_.iter_cap + 1) * 400 + 2000);
+                   static_cast<uint64_t>(options_.frames) *
+                       ((cap + 1) * 400 + 2000 + options_.latency_gap_max);
     }
+    next_snapshot_ = cycle_ + options_.share_window;
     while (completed_ < options_.frames && !stopped()) {
-      if (next_reset_ < options_.reset_at.size() && !polling_ &&
+      if (next_reset_ < options_.reset_at.size() && !background_busy_ && background_.empty() &&
           cycle_ - start >= options_.reset_at[next_reset_]) {
         ++next_reset_;
         reset_in_traffic();
         continue;
       }
       tick();
-      service_poll(true);
+      track_backlog();
+      check_admission();
+      full_queue_step();
+      if (options_.share_window > 0 && cycle_ >= next_snapshot_) {
+        request_snapshot();
+        next_snapshot_ += options_.share_window;
+      }
+      service_background(true);
       if (cycle_ - last_completion_ > options_.watchdog) {
         char text[96];
         std::snprintf(text, sizeof text, "watchdog: no job completed for %llu cycles",
@@ -552,7 +618,13 @@ int Bench::run() {
   if (!stopped()) {
     for (int i = 0; i < DRAIN_CYCLES && !stopped(); ++i) {
       tick();
-      service_poll(false);
+      track_backlog();
+      service_background(false);
+    }
+    run_background();
+    if (options_.perf) {
+      request_snapshot();
+      run_background();
     }
     expect_reg(REG_CTX_BUSY, 0, "CTX_BUSY after the run");
     for (int q = 0; q < build_.num_queues; ++q) {
@@ -634,6 +706,9 @@ int Bench::report() {
     }
   }
 
+  report_perf();
+  report_share();
+  report_targets();
   if (worst) {
     std::printf(
         "qld_sim: latency class: %d jobs into an idle queue, worst %llu cycles at %d iterations, "
@@ -647,6 +722,15 @@ int Bench::report() {
       "qld_sim: contexts busy at once %d of %d, loads streaming at once %zu, interleaved output "
       "segments %d\n",
       busy_max_, build_.num_ctx, loads_max_, interleaved_);
+  if (!options_.latency_queues.empty()) {
+    std::printf("qld_sim: shared contexts admitted while both classes waited %d, to bulk jobs %d",
+                contested_, contested_bulk_);
+    if (contested_latency_at_ > 0) {
+      std::printf(", first latency job at cycle %llu",
+                  static_cast<unsigned long long>(contested_latency_at_));
+    }
+    std::printf("\n");
+  }
   std::printf(
       "qld_sim: frames %d corrected %d uncorrectable %d stalled %d aborted %d mismatches %d "
       "incomplete %d errors %d cycles %llu (%.1f s, %.0f cycles/s)\n",

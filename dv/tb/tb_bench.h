@@ -8,6 +8,7 @@
 #include <chrono>
 #include <cstdint>
 #include <deque>
+#include <functional>
 #include <memory>
 #include <string>
 #include <vector>
@@ -28,6 +29,14 @@ namespace tb {
 constexpr uint32_t REG_ID            = 0x0000;
 constexpr uint32_t REG_BUILD         = 0x0004;
 constexpr uint32_t REG_CTX_BUSY      = 0x0008;
+constexpr uint32_t REG_QUANTUM       = 0x0020;
+constexpr uint32_t REG_BUCKET_RATE   = 0x0024;
+constexpr uint32_t REG_BUCKET_DEPTH  = 0x0028;
+constexpr uint32_t REG_BUCKET_LEVEL  = 0x002C;
+constexpr uint32_t REG_PERF_CTRL     = 0x0800;
+constexpr uint32_t REG_PERF_CYCLES   = 0x0804;
+constexpr uint32_t REG_PERF_CHARGED  = 0x0840;
+constexpr uint32_t REG_QUEUE_DEFICIT = 0x0880;
 constexpr uint32_t REG_QUEUE_CFG     = 0x0100;
 constexpr uint32_t REG_QUEUE_LEVEL   = 0x0140;
 constexpr uint32_t REG_LLR_TABLE     = 0x0200;
@@ -56,6 +65,22 @@ constexpr int REASON_DESC  = 1;
 constexpr int APB_TIMEOUT  = 256;
 constexpr int RESET_CYCLES = 8;
 constexpr int DRAIN_CYCLES = 2000;
+constexpr int PERF_WORDS   = 8;
+constexpr int PERF_SNAPSHOT = 1;
+
+// Latency admission: how long a bulk descriptor may wait while latency jobs
+// hold every shared context, and the request delay allowed at admission
+constexpr uint64_t ADMIT_WAIT_LIMIT = 300;
+constexpr uint64_t ADMIT_SLACK      = 32;
+
+// Directed full-queue case
+constexpr int FULL_HOLD_CYCLES = 200;
+constexpr int FULL_OTHERS      = 8;
+
+// Targets of the requirements
+constexpr double TARGET_ISSUE_TWO = 0.90;
+constexpr double TARGET_ISSUE_ONE = 144.0 / 158.0;
+constexpr double TARGET_SHARE     = 0.10;
 
 // -----------------------------------------------------------------------------
 // Options
@@ -87,6 +112,29 @@ struct Options {
   std::vector<uint64_t> reset_at;
   std::string trace;
   bool verbose = false;
+
+  // per-queue stimulus, empty when not given
+  std::vector<double> queue_rber;
+  std::vector<int> queue_cap;
+  std::vector<double> queue_gap;
+  std::vector<int> queue_jobs;
+
+  // scheduling registers, -1 leaves the reset value
+  int quantum      = -1;
+  int bucket_rate  = -1;
+  int bucket_depth = -1;
+
+  // latency jobs one at a time, each released this many cycles after the last
+  int latency_gap_min = 0;
+  int latency_gap_max = 0;
+
+  // directed cases and measurements
+  int full_queue         = -1;
+  bool perf              = false;
+  uint64_t share_window  = 0;
+  bool exact_charge      = false;
+  bool latency_target    = false;
+  std::string name       = "run";
 };
 
 bool parse_options(int argc, char** argv, Options& options, std::string& error);
@@ -103,9 +151,11 @@ struct Job {
   int sense         = 0;
   int llr_tbl       = 0;
   int iter_cap      = 0;
+  double rber       = 0.0;
   bool latency      = false;
   bool bad          = false;
   bool arrived_idle = false;
+  bool contended    = false;
 
   qld::SenseFrame frame;
   std::vector<uint8_t> codeword;
@@ -122,8 +172,9 @@ struct Job {
   int data_errors       = 0;
   int result            = -1;
   int iterations        = -1;
-  uint64_t accept_cycle = 0;
-  uint64_t done_cycle   = 0;
+  uint64_t accept_cycle  = 0;
+  uint64_t request_cycle = 0;
+  uint64_t done_cycle    = 0;
   std::vector<uint8_t> out_bits;
 };
 
@@ -145,7 +196,49 @@ struct ApbResult {
   uint32_t rdata = 0;
   bool error     = false;
   int waits      = 0;
+  uint64_t cycle = 0;
 };
+
+// An APB access made while traffic runs, completed by a callback
+struct BackgroundAccess {
+  bool write    = false;
+  uint32_t addr = 0;
+  uint32_t data = 0;
+  std::function<void(const ApbResult&)> done;
+};
+
+// Counters of one snapshot, in register order from PERF_CYCLES
+struct Snapshot {
+  uint64_t cycle = 0;
+  bool valid     = false;
+  std::array<uint32_t, PERF_WORDS> perf{};
+  std::array<uint32_t, MAX_QUEUES> charged{};
+  std::array<int32_t, MAX_QUEUES> deficit{};
+
+  // backlog of each queue in the window that ends here
+  std::array<bool, MAX_QUEUES> sure_all{};
+  std::array<bool, MAX_QUEUES> possible_any{};
+};
+
+enum PerfWord { CYCLES, ISSUE, OCC1, OCC1_ISS, OCC2, OCC2_ISS, GRANTED, FORFEIT };
+
+// One backlogged queue in one fair-share window
+struct ShareCell {
+  uint32_t charged = 0;
+  double share     = 0.0;
+  double owed      = 0.0;
+};
+
+struct ShareWindow {
+  uint64_t start  = 0;
+  uint64_t cycles = 0;
+  uint32_t slots  = 0;
+  bool mixed      = false;
+  std::array<bool, MAX_QUEUES> backlogged{};
+  std::array<ShareCell, MAX_QUEUES> cells{};
+};
+
+enum class FullPhase { OFF, FILL, HOLD, OTHERS, RESUME, DONE };
 
 struct BuildParams {
   int z          = 0;
@@ -169,7 +262,7 @@ class Bench {
   bool load_codes();
   void make_jobs();
   qld::SenseFrame channel(const qld::Code& code, const std::vector<uint8_t>& codeword, int sense,
-                          qld::Rng& rng) const;
+                          double rber, qld::Rng& rng) const;
   void check_model(Job& job);
   void reset();
   void reset_in_traffic();
@@ -189,11 +282,16 @@ class Bench {
   void expect_reg(uint32_t addr, uint32_t value, const char* what);
   void drive_apb();
   void sample_apb();
-  void service_poll(bool start);
+
+  // background APB accesses
+  void service_background(bool poll);
+  void run_background();
 
   // descriptor source
   void drive_desc();
   void sample_desc();
+  bool desc_eligible(int queue) const;
+  void full_queue_step();
 
   // sense source
   void drive_sreq();
@@ -211,6 +309,16 @@ class Bench {
   // output stability and reset checks
   void check_reset_outputs();
   void check_stability();
+  void check_admission();
+
+  // performance counters and targets
+  void request_snapshot();
+  void snapshot_done(const Snapshot& snapshot);
+  void track_backlog();
+  void close_window(const Snapshot& from, const Snapshot& to);
+  void report_perf();
+  void report_share();
+  void report_targets();
 
   // reporting
   void fail(Job* job, const std::string& message);
@@ -221,6 +329,9 @@ class Bench {
   int own_syndrome_weight(const qld::Code& code, const std::vector<uint8_t>& bits) const;
   int out_cols(const Job& job) const;
   bool is_latency(int queue) const;
+  double queue_rber(int queue) const;
+  int queue_cap(int queue) const;
+  double queue_gap(int queue) const;
   uint32_t llr_word(int table) const;
   uint32_t random_word();
 
@@ -234,6 +345,7 @@ class Bench {
   BuildParams build_;
   int limit_ = 0;
   std::vector<qld::Code> codes_;
+  std::vector<int> code_slots_;
   std::vector<std::unique_ptr<qld::Encoder>> encoders_;
   std::vector<std::array<int, 8>> tables_;
   std::vector<Job> jobs_;
@@ -262,8 +374,9 @@ class Bench {
   uint32_t apb_data_  = 0;
   uint32_t apb_strb_  = 0xF;
   ApbResult apb_result_;
-  bool polling_         = false;
   uint32_t poll_expect_ = 0;
+  std::deque<BackgroundAccess> background_;
+  bool background_busy_ = false;
 
   // descriptors
   std::array<std::deque<int>, MAX_QUEUES> pending_;
@@ -272,10 +385,26 @@ class Bench {
   std::array<size_t, MAX_QUEUES> output_ptr_{};
   std::array<int, MAX_QUEUES> next_seq_{};
   std::array<int, MAX_QUEUES> left_queue_{};
+  std::array<int, MAX_QUEUES> waiting_{};
+  std::array<int, MAX_QUEUES> outstanding_{};
+  std::array<uint64_t, MAX_QUEUES> release_{};
+  std::array<uint64_t, MAX_QUEUES> enabled_at_{};
   int desc_job_ = -1;
+
+  // directed full-queue case
+  FullPhase full_phase_  = FullPhase::OFF;
+  uint64_t full_since_   = 0;
+  int full_others_       = 0;
+  int full_level_reads_  = 0;
 
   // sense requests and beats
   std::vector<Load> loads_;
+  std::array<int, 8> ctx_job_{};
+  uint64_t sreq_since_ = 0;
+  bool admission_failed_ = false;
+  int contested_         = 0;
+  int contested_bulk_    = 0;
+  uint64_t contested_latency_at_ = 0;
   std::array<int, 8> last_gen_{};
   int seg_load_    = -1;
   int seg_left_    = 0;
@@ -292,6 +421,18 @@ class Bench {
   bool prev_unfinished_ = false;
   int prev_queue_       = 0;
   int prev_job_         = 0;
+
+  // performance counters
+  Snapshot pending_snapshot_;
+  Snapshot first_snapshot_;
+  Snapshot last_snapshot_;
+  int snapshots_          = 0;
+  bool snapshot_busy_     = false;
+  bool snapshot_error_    = false;
+  uint64_t next_snapshot_ = 0;
+  std::array<bool, MAX_QUEUES> sure_all_{};
+  std::array<bool, MAX_QUEUES> possible_any_{};
+  std::vector<ShareWindow> windows_;
 
   // activity seen
   int busy_max_     = 0;

@@ -48,7 +48,10 @@ bool Bench::load_codes() {
   try {
     codes_.reserve(names.size());
     for (const std::string& name : names) codes_.push_back(qld::load_code(name));
-    for (const qld::Code& code : codes_) encoders_.push_back(std::make_unique<qld::Encoder>(code));
+    for (const qld::Code& code : codes_) {
+      encoders_.push_back(std::make_unique<qld::Encoder>(code));
+      code_slots_.push_back(qld::compile_code(code).slots());
+    }
   } catch (const std::exception& error) {
     std::printf("qld_sim: error: %s\n", error.what());
     return false;
@@ -76,14 +79,14 @@ int Bench::own_syndrome_weight(const qld::Code& code, const std::vector<uint8_t>
 // cell voltage is within 0.4 k sigma of it, so the count of set soft planes
 // grows as the read gets less reliable.
 qld::SenseFrame Bench::channel(const qld::Code& code, const std::vector<uint8_t>& codeword,
-                               int sense, qld::Rng& rng) const {
+                               int sense, double rber, qld::Rng& rng) const {
   qld::SenseFrame frame;
   frame.num_planes = sense + 1;
   const size_t n   = codeword.size();
 
   if (sense == qld::SENSE_HARD) {
-    if (options_.rber > 0.0) {
-      frame            = qld::hard_read(code, codeword, options_.rber, rng);
+    if (rber > 0.0) {
+      frame            = qld::hard_read(code, codeword, rber, rng);
       frame.num_planes = 1;
     } else {
       frame.planes[0] = codeword;
@@ -92,7 +95,7 @@ qld::SenseFrame Bench::channel(const qld::Code& code, const std::vector<uint8_t>
   }
 
   for (int plane = 0; plane <= sense; ++plane) frame.planes[plane].assign(n, 0);
-  const double sigma = options_.rber > 0.0 ? sigma_for_rber(options_.rber) : 0.0;
+  const double sigma = rber > 0.0 ? sigma_for_rber(rber) : 0.0;
   for (size_t i = 0; i < n; ++i) {
     double level = codeword[i] ? -1.0 : 1.0;
     if (sigma > 0.0) level += sigma * normal(rng);
@@ -123,17 +126,34 @@ void Bench::make_jobs() {
     tables_.push_back(table);
   }
 
+  // Jobs go round robin over the queues that still have jobs to give
+  std::vector<int> order;
+  if (options_.queue_jobs.empty()) {
+    for (int i = 0; i < options_.frames; ++i) order.push_back(i % options_.queues);
+  } else {
+    std::vector<int> left = options_.queue_jobs;
+    while (static_cast<int>(order.size()) < options_.frames) {
+      for (int q = 0; q < options_.queues; ++q) {
+        if (left[q] > 0) {
+          order.push_back(q);
+          --left[q];
+        }
+      }
+    }
+  }
+
   jobs_.resize(options_.frames);
   for (int i = 0; i < options_.frames; ++i) {
     Job& job      = jobs_[i];
     job.index     = i;
-    job.queue     = i % options_.queues;
+    job.queue     = order[i];
     job.latency   = is_latency(job.queue);
     job.id        = static_cast<uint16_t>(rng.below(65536));
     job.code_slot = codes_.size() > 1 ? static_cast<int>(rng.below(2)) : 0;
     job.sense     = options_.sense == SENSE_MIX ? static_cast<int>(rng.below(4)) : options_.sense;
     job.llr_tbl   = static_cast<int>(rng.below(options_.tables));
-    job.iter_cap  = options_.iter_cap;
+    job.iter_cap  = queue_cap(job.queue);
+    job.rber      = queue_rber(job.queue);
 
     // invalid sense mode, or the disabled code slot when only one is in use
     if (options_.bad_desc > 0.0 && rng.uniform() < options_.bad_desc) {
@@ -154,7 +174,7 @@ void Bench::make_jobs() {
       fail(&job, "model: encoder output is not a codeword");
     }
 
-    job.frame = channel(code, job.codeword, job.sense, rng);
+    job.frame = channel(code, job.codeword, job.sense, job.rber, rng);
     qld::DecodeConfig config;
     config.msg_w         = build_.msg_w;
     config.offset        = options_.offset;
@@ -198,6 +218,19 @@ void Bench::check_model(Job& job) {
   if (options_.error_free && (!corrected || expect.iterations != 0)) {
     fail(&job, "model: error-free frame did not stop after pass 0");
   }
+}
+
+double Bench::queue_rber(int queue) const {
+  if (options_.error_free) return 0.0;
+  return options_.queue_rber.empty() ? options_.rber : options_.queue_rber[queue];
+}
+
+int Bench::queue_cap(int queue) const {
+  return options_.queue_cap.empty() ? options_.iter_cap : options_.queue_cap[queue];
+}
+
+double Bench::queue_gap(int queue) const {
+  return options_.queue_gap.empty() ? options_.gap : options_.queue_gap[queue];
 }
 
 bool Bench::is_latency(int queue) const {

@@ -52,6 +52,42 @@ bool parse_weights(const std::string& text, std::vector<int>& weights) {
   return !weights.empty();
 }
 
+// A per-queue list item is V or VxN (N copies of V)
+bool parse_queue_list(const std::string& text, std::vector<double>& values) {
+  for (const std::string& item : split(text, ',')) {
+    double value    = 0.0;
+    long long count = 1;
+    size_t cross    = item.find('x');
+    if (cross == std::string::npos) {
+      if (!to_double(item, value)) return false;
+    } else if (!to_double(item.substr(0, cross), value) ||
+               !to_long(item.substr(cross + 1), count)) {
+      return false;
+    }
+    if (count < 1 || count > MAX_QUEUES) return false;
+    for (long long i = 0; i < count; ++i) values.push_back(value);
+  }
+  return !values.empty();
+}
+
+bool parse_queue_ints(const std::string& text, std::vector<int>& values, int low, int high) {
+  std::vector<double> items;
+  if (!parse_queue_list(text, items)) return false;
+  for (double item : items) {
+    if (item != static_cast<int>(item) || item < low || item > high) return false;
+    values.push_back(static_cast<int>(item));
+  }
+  return true;
+}
+
+bool parse_queue_reals(const std::string& text, std::vector<double>& values, double high) {
+  if (!parse_queue_list(text, values)) return false;
+  for (double value : values) {
+    if (value < 0.0 || value >= high) return false;
+  }
+  return true;
+}
+
 bool parse_int_list(const std::string& text, std::vector<int>& values) {
   for (const std::string& item : split(text, ',')) {
     long long value = 0;
@@ -106,7 +142,24 @@ void print_usage() {
       "  --max-cycles N          fail after N cycles (default from the frame count)\n"
       "  --watchdog N            fail after N cycles without a completed job (default 100000)\n"
       "  --trace-fst FILE        write an FST trace (build with TB_TRACE=1)\n"
-      "  --verbose               one line per job\n");
+      "  --verbose               one line per job\n"
+      "per queue (lists of V or VxN items, one value a queue):\n"
+      "  --queue-rber LIST       raw bit error rate of each queue's jobs\n"
+      "  --queue-cap LIST        iteration cap of each queue's jobs\n"
+      "  --queue-gap LIST        idle probability within each queue's sense segments\n"
+      "  --queue-jobs LIST       jobs of each queue, replaces --frames\n"
+      "scheduling and measurement:\n"
+      "  --quantum N             QUANTUM register\n"
+      "  --bucket-rate N         BUCKET_RATE register (1/256 slot per cycle)\n"
+      "  --bucket-depth N        BUCKET_DEPTH register (slots)\n"
+      "  --latency-gap MIN:MAX   one latency job per queue at a time, each released MIN to MAX\n"
+      "                          cycles after the previous one finished\n"
+      "  --latency-target        report the latency bound over jobs that met busy bulk contexts\n"
+      "  --full-queue Q          directed case: fill queue Q while disabled, hold a ninth\n"
+      "  --perf                  read the performance counters and report issue rates\n"
+      "  --share-window N        snapshot every N cycles and report fair share (implies --perf)\n"
+      "  --exact-charge          charged slots must equal (iterations + 1) x slots per job\n"
+      "  --name TEXT             scenario name in target lines\n");
 }
 
 bool parse_options(int argc, char** argv, Options& options, std::string& error) {
@@ -130,6 +183,19 @@ bool parse_options(int argc, char** argv, Options& options, std::string& error) 
     }
     if (name == "--verbose") {
       options.verbose = true;
+      continue;
+    }
+    if (name == "--perf") {
+      options.perf = true;
+      continue;
+    }
+    if (name == "--exact-charge") {
+      options.exact_charge = true;
+      options.perf         = true;
+      continue;
+    }
+    if (name == "--latency-target") {
+      options.latency_target = true;
       continue;
     }
     if (name == "--help" || name == "-h") {
@@ -218,6 +284,44 @@ bool parse_options(int argc, char** argv, Options& options, std::string& error) 
       options.watchdog = static_cast<uint64_t>(number);
     } else if (name == "--trace-fst") {
       options.trace = value;
+    } else if (name == "--queue-rber") {
+      options.queue_rber.clear();
+      ok = parse_queue_reals(value, options.queue_rber, 0.5);
+    } else if (name == "--queue-cap") {
+      options.queue_cap.clear();
+      ok = parse_queue_ints(value, options.queue_cap, 0, 255);
+    } else if (name == "--queue-gap") {
+      options.queue_gap.clear();
+      ok = parse_queue_reals(value, options.queue_gap, 1.0);
+    } else if (name == "--queue-jobs") {
+      options.queue_jobs.clear();
+      ok = parse_queue_ints(value, options.queue_jobs, 0, 100000);
+    } else if (name == "--quantum") {
+      ok              = to_long(value, number) && number >= 0 && number <= 0xFFFF;
+      options.quantum = static_cast<int>(number);
+    } else if (name == "--bucket-rate") {
+      ok                  = to_long(value, number) && number >= 0 && number <= 0xFFFF;
+      options.bucket_rate = static_cast<int>(number);
+    } else if (name == "--bucket-depth") {
+      ok                   = to_long(value, number) && number >= 0 && number <= 0xFFFF;
+      options.bucket_depth = static_cast<int>(number);
+    } else if (name == "--latency-gap") {
+      size_t colon = value.find(':');
+      long long low = 0;
+      ok = colon != std::string::npos && to_long(value.substr(0, colon), low) &&
+           to_long(value.substr(colon + 1), number) && low >= 0 && number >= low &&
+           number <= 1000000;
+      options.latency_gap_min = static_cast<int>(low);
+      options.latency_gap_max = static_cast<int>(number);
+    } else if (name == "--full-queue") {
+      ok                 = to_long(value, number) && number >= 0 && number < MAX_QUEUES;
+      options.full_queue = static_cast<int>(number);
+    } else if (name == "--share-window") {
+      ok                   = to_long(value, number) && number >= 1000;
+      options.share_window = static_cast<uint64_t>(number);
+      options.perf         = true;
+    } else if (name == "--name") {
+      options.name = value;
     } else {
       error = "unknown option " + name;
       return false;
@@ -238,6 +342,48 @@ bool parse_options(int argc, char** argv, Options& options, std::string& error) 
   for (int queue : options.latency_queues) {
     if (queue < 0 || queue >= options.queues) {
       error = "latency queue " + std::to_string(queue) + " is not in use";
+      return false;
+    }
+  }
+  const struct {
+    const char* name;
+    size_t size;
+  } lists[] = {{"--queue-rber", options.queue_rber.size()},
+               {"--queue-cap", options.queue_cap.size()},
+               {"--queue-gap", options.queue_gap.size()},
+               {"--queue-jobs", options.queue_jobs.size()}};
+  for (const auto& list : lists) {
+    if (list.size != 0 && static_cast<int>(list.size) != options.queues) {
+      error = std::string(list.name) + " lists " + std::to_string(list.size) +
+              " queues, --queues is " + std::to_string(options.queues);
+      return false;
+    }
+  }
+  if (!options.queue_jobs.empty()) {
+    options.frames = 0;
+    for (int jobs : options.queue_jobs) options.frames += jobs;
+    if (options.frames < 1) {
+      error = "--queue-jobs gives no jobs";
+      return false;
+    }
+  }
+  if (options.latency_gap_max > 0 && options.latency_queues.empty()) {
+    error = "--latency-gap needs --latency-queues";
+    return false;
+  }
+  if (options.perf && !options.reset_at.empty()) {
+    error = "counters restart at reset, so --perf and --reset-at do not mix";
+    return false;
+  }
+  if (options.full_queue >= 0) {
+    const int queue = options.full_queue;
+    int jobs        = 0;
+    for (int i = 0; i < options.frames; ++i) jobs += i % options.queues == queue;
+    if (!options.queue_jobs.empty() && queue < options.queues) jobs = options.queue_jobs[queue];
+    if (queue >= options.queues || options.queues < 2 || jobs <= QUEUE_DEPTH ||
+        !options.reset_at.empty() || options.reg_checks) {
+      error = "--full-queue needs a queue in use with more than 8 jobs, another queue, and no "
+              "--reset-at or --reg-checks";
       return false;
     }
   }

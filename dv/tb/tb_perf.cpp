@@ -1,0 +1,410 @@
+// =============================================================================
+// tb_perf.cpp : performance counters, fair share and admission checks
+// =============================================================================
+
+#include <algorithm>
+#include <cmath>
+#include <cstdint>
+#include <cstdio>
+
+#include "tb_bench.h"
+
+namespace tb {
+
+namespace {
+
+const char* verdict(bool met) { return met ? "met" : "missed"; }
+
+double ratio(uint32_t part, uint32_t whole) {
+  return whole == 0 ? 0.0 : static_cast<double>(part) / static_cast<double>(whole);
+}
+
+}  // namespace
+
+// -----------------------------------------------------------------------------
+// Snapshots
+// -----------------------------------------------------------------------------
+// One write captures every counter. The reads that follow return the captured
+// values, so they may spread over many cycles of traffic.
+void Bench::request_snapshot() {
+  if (snapshot_busy_) {
+    fail(nullptr, "counter snapshot requested while the previous one is still being read");
+    return;
+  }
+  snapshot_busy_    = true;
+  snapshot_error_   = false;
+  pending_snapshot_ = Snapshot{};
+
+  BackgroundAccess capture;
+  capture.write = true;
+  capture.addr  = REG_PERF_CTRL;
+  capture.data  = PERF_SNAPSHOT;
+  capture.done  = [this](const ApbResult& result) {
+    snapshot_error_               = snapshot_error_ || result.error || result.waits != 0;
+    pending_snapshot_.cycle        = result.cycle;
+    pending_snapshot_.sure_all     = sure_all_;
+    pending_snapshot_.possible_any = possible_any_;
+    sure_all_.fill(true);
+    possible_any_.fill(false);
+  };
+  background_.push_back(std::move(capture));
+
+  for (int i = 0; i < PERF_WORDS; ++i) {
+    BackgroundAccess read;
+    read.addr = REG_PERF_CYCLES + 4 * static_cast<uint32_t>(i);
+    read.done = [this, i](const ApbResult& result) {
+      snapshot_error_          = snapshot_error_ || result.error || result.waits != 0;
+      pending_snapshot_.perf[i] = result.rdata;
+    };
+    background_.push_back(std::move(read));
+  }
+  for (int q = 0; q < build_.num_queues; ++q) {
+    BackgroundAccess charged;
+    charged.addr = REG_PERF_CHARGED + 4 * static_cast<uint32_t>(q);
+    charged.done = [this, q](const ApbResult& result) {
+      snapshot_error_             = snapshot_error_ || result.error || result.waits != 0;
+      pending_snapshot_.charged[q] = result.rdata;
+    };
+    background_.push_back(std::move(charged));
+
+    BackgroundAccess deficit;
+    deficit.addr = REG_QUEUE_DEFICIT + 4 * static_cast<uint32_t>(q);
+    deficit.done = [this, q](const ApbResult& result) {
+      snapshot_error_             = snapshot_error_ || result.error || result.waits != 0;
+      pending_snapshot_.deficit[q] = static_cast<int32_t>(result.rdata);
+    };
+    background_.push_back(std::move(deficit));
+  }
+  // the live bucket level never passes the programmed depth
+  if (options_.bucket_depth >= 0) {
+    BackgroundAccess level;
+    level.addr = REG_BUCKET_LEVEL;
+    level.done = [this](const ApbResult& result) {
+      snapshot_error_ = snapshot_error_ || result.error || result.waits != 0;
+      if (!result.error && (result.rdata >> 16 != 0 ||
+                            result.rdata > static_cast<uint32_t>(options_.bucket_depth))) {
+        char text[120];
+        std::snprintf(text, sizeof text, "BUCKET_LEVEL reads %u, BUCKET_DEPTH is %d",
+                      result.rdata, options_.bucket_depth);
+        fail(nullptr, text);
+      }
+    };
+    background_.push_back(std::move(level));
+  }
+  background_.back().done = [this, last = background_.back().done](const ApbResult& result) {
+    last(result);
+    snapshot_done(pending_snapshot_);
+  };
+}
+
+void Bench::snapshot_done(const Snapshot& taken) {
+  snapshot_busy_ = false;
+  Snapshot snapshot = taken;
+  snapshot.valid    = !snapshot_error_;
+  if (!snapshot.valid) {
+    if (snapshots_ == 0 || last_snapshot_.valid) {
+      fail(nullptr,
+           "counter, deficit or bucket registers answer with PSLVERR or wait states, so the "
+           "counter checks cannot run");
+    }
+    last_snapshot_ = snapshot;
+    ++snapshots_;
+    return;
+  }
+
+  // Credit conservation holds within one snapshot. Sums wrap like the registers.
+  uint32_t charged_sum = 0;
+  uint32_t deficit_sum = 0;
+  for (int q = 0; q < build_.num_queues; ++q) {
+    charged_sum += snapshot.charged[q];
+    deficit_sum += static_cast<uint32_t>(snapshot.deficit[q]);
+  }
+  const uint32_t granted = snapshot.perf[GRANTED];
+  const uint32_t forfeit = snapshot.perf[FORFEIT];
+  if (granted != charged_sum + forfeit + deficit_sum) {
+    char text[200];
+    std::snprintf(text, sizeof text,
+                  "credit not conserved: granted %u, charged %u + forfeited %u + deficits %d = %u",
+                  granted, charged_sum, forfeit, static_cast<int32_t>(deficit_sum),
+                  charged_sum + forfeit + deficit_sum);
+    fail(nullptr, text);
+  }
+
+  // Counters against each other and against the cycles seen here
+  if (snapshots_ > 0 && last_snapshot_.valid) {
+    const Snapshot& from = last_snapshot_;
+    std::array<uint32_t, PERF_WORDS> delta{};
+    for (int i = 0; i < PERF_WORDS; ++i) delta[i] = snapshot.perf[i] - from.perf[i];
+    uint32_t charged_delta = 0;
+    for (int q = 0; q < build_.num_queues; ++q) charged_delta += snapshot.charged[q] - from.charged[q];
+    const uint64_t cycles = snapshot.cycle - from.cycle;
+    char text[240];
+    if (delta[CYCLES] != cycles) {
+      std::snprintf(text, sizeof text, "PERF_CYCLES advanced %u between snapshots %llu cycles apart",
+                    delta[CYCLES], static_cast<unsigned long long>(cycles));
+      fail(nullptr, text);
+    }
+    if (delta[ISSUE] != delta[OCC1_ISS] + delta[OCC2_ISS] || delta[OCC1_ISS] > delta[OCC1] ||
+        delta[OCC2_ISS] > delta[OCC2] || delta[OCC1] + delta[OCC2] > delta[CYCLES]) {
+      std::snprintf(text, sizeof text,
+                    "issue counters disagree: cycles %u issue %u occ1 %u occ1_iss %u occ2 %u "
+                    "occ2_iss %u",
+                    delta[CYCLES], delta[ISSUE], delta[OCC1], delta[OCC1_ISS], delta[OCC2],
+                    delta[OCC2_ISS]);
+      fail(nullptr, text);
+    }
+    if (charged_delta != delta[ISSUE]) {
+      std::snprintf(text, sizeof text, "%u slots charged to queues, %u cycles issued a slot",
+                    charged_delta, delta[ISSUE]);
+      fail(nullptr, text);
+    }
+    if (options_.share_window > 0) close_window(from, snapshot);
+  } else if (snapshots_ == 0) {
+    first_snapshot_ = snapshot;
+  }
+  last_snapshot_ = snapshot;
+  ++snapshots_;
+}
+
+// -----------------------------------------------------------------------------
+// Fair share
+// -----------------------------------------------------------------------------
+// A queue is surely backlogged while it has a descriptor waiting, and surely
+// not while it has no job outstanding. A window is measured only when every
+// queue is one or the other throughout.
+void Bench::track_backlog() {
+  for (int q = 0; q < MAX_QUEUES; ++q) {
+    const bool used = q < options_.queues;
+    sure_all_[q]    = sure_all_[q] && used && waiting_[q] > 0;
+    possible_any_[q] = possible_any_[q] || (used && outstanding_[q] > 0);
+  }
+}
+
+void Bench::close_window(const Snapshot& from, const Snapshot& to) {
+  ShareWindow window;
+  window.start  = from.cycle;
+  window.cycles = to.cycle - from.cycle;
+  double weight_sum = 0.0;
+  for (int q = 0; q < build_.num_queues; ++q) {
+    const uint32_t charged = to.charged[q] - from.charged[q];
+    if (!to.possible_any[q] && charged != 0) {
+      char text[120];
+      std::snprintf(text, sizeof text, "%u slots charged to queue %d, which had no job in the window",
+                    charged, q);
+      fail(nullptr, text);
+    }
+    if (to.possible_any[q] && !to.sure_all[q]) window.mixed = true;
+    window.backlogged[q]    = to.sure_all[q];
+    window.cells[q].charged = charged;
+    if (window.backlogged[q]) {
+      window.slots += charged;
+      weight_sum += options_.weights[q];
+    }
+  }
+  for (int q = 0; q < build_.num_queues; ++q) {
+    if (!window.backlogged[q] || window.slots == 0) continue;
+    window.cells[q].share = static_cast<double>(window.cells[q].charged) / window.slots;
+    window.cells[q].owed  = options_.weights[q] / weight_sum;
+  }
+  windows_.push_back(window);
+}
+
+void Bench::report_share() {
+  if (options_.share_window == 0) return;
+  std::printf("qld_sim: fair share per %llu-cycle window, each backlogged queue's share of the\n"
+              "qld_sim: charged slots against its weight share, as the error in percent\n",
+              static_cast<unsigned long long>(options_.share_window));
+  std::string line = "qld_sim: window      start  cycles   slots";
+  for (int q = 0; q < options_.queues; ++q) {
+    char cell[16];
+    std::snprintf(cell, sizeof cell, "  q%-4d", q);
+    line += cell;
+  }
+  std::printf("%s\n", line.c_str());
+  line = "qld_sim:                              weight";
+  for (int q = 0; q < options_.queues; ++q) {
+    char cell[16];
+    std::snprintf(cell, sizeof cell, " %6d", options_.weights[q]);
+    line += cell;
+  }
+  std::printf("%s\n", line.c_str());
+
+  int measured   = 0;
+  double worst   = -1.0;
+  int worst_q    = -1;
+  int worst_w    = -1;
+  for (size_t w = 0; w < windows_.size(); ++w) {
+    const ShareWindow& window = windows_[w];
+    int backlogged            = 0;
+    for (int q = 0; q < options_.queues; ++q) backlogged += window.backlogged[q];
+    char head[80];
+    std::snprintf(head, sizeof head, "qld_sim: %6zu %10llu %7llu %7u", w,
+                  static_cast<unsigned long long>(window.start),
+                  static_cast<unsigned long long>(window.cycles), window.slots);
+    line = head;
+    if (window.mixed || backlogged < 2 || window.slots == 0) {
+      line += window.mixed ? "  backlog changed, not measured" : "  under two queues backlogged";
+      std::printf("%s\n", line.c_str());
+      continue;
+    }
+    ++measured;
+    for (int q = 0; q < options_.queues; ++q) {
+      char cell[16];
+      if (!window.backlogged[q]) {
+        std::snprintf(cell, sizeof cell, "      -");
+      } else {
+        const double error = 100.0 * (window.cells[q].share / window.cells[q].owed - 1.0);
+        std::snprintf(cell, sizeof cell, " %+6.1f", error);
+        if (std::fabs(error) > worst) {
+          worst   = std::fabs(error);
+          worst_q = q;
+          worst_w = static_cast<int>(w);
+        }
+      }
+      line += cell;
+    }
+    std::printf("%s\n", line.c_str());
+  }
+
+  if (measured == 0) {
+    fail(nullptr, "fair share: no window had a steady backlog of two or more queues");
+    std::printf("target share(%s): not measured, target %.0f%%, missed\n", options_.name.c_str(),
+                100.0 * TARGET_SHARE);
+    return;
+  }
+  std::printf("target share(%s): measured worst %.1f%% (queue %d, window %d, %d windows), "
+              "target %.0f%%, %s\n",
+              options_.name.c_str(), worst, worst_q, worst_w, measured, 100.0 * TARGET_SHARE,
+              verdict(worst <= 100.0 * TARGET_SHARE));
+}
+
+// -----------------------------------------------------------------------------
+// Whole-run counters
+// -----------------------------------------------------------------------------
+void Bench::report_perf() {
+  if (!options_.perf) return;
+  if (snapshots_ < 2 || !first_snapshot_.valid || !last_snapshot_.valid) {
+    if (snapshots_ < 2) fail(nullptr, "counters were not read at the start and the end of the run");
+    return;
+  }
+  const Snapshot& from = first_snapshot_;
+  const Snapshot& to   = last_snapshot_;
+  std::array<uint32_t, PERF_WORDS> delta{};
+  for (int i = 0; i < PERF_WORDS; ++i) delta[i] = to.perf[i] - from.perf[i];
+
+  // every pass issues every slot of its code once
+  std::array<uint64_t, MAX_QUEUES> expected{};
+  for (const Job& job : jobs_) {
+    if (job.done && !job.bad && job.iterations >= 0) {
+      expected[job.queue] += static_cast<uint64_t>(job.iterations + 1) * code_slots_[job.code_slot];
+    }
+  }
+  uint64_t extra = 0;
+  for (int q = 0; q < build_.num_queues; ++q) {
+    const uint32_t charged = to.charged[q] - from.charged[q];
+    char text[160];
+    if (charged < expected[q] || (options_.exact_charge && charged != expected[q])) {
+      std::snprintf(text, sizeof text,
+                    "queue %d charged %u slots, its jobs' passes issue %llu", q, charged,
+                    static_cast<unsigned long long>(expected[q]));
+      fail(nullptr, text);
+    } else {
+      extra += charged - expected[q];
+    }
+  }
+
+  std::printf("qld_sim: counters over %u cycles: issue %u (%.1f%%), one context occupied %u "
+              "issuing %u, two or more occupied %u issuing %u\n",
+              delta[CYCLES], delta[ISSUE], 100.0 * ratio(delta[ISSUE], delta[CYCLES]), delta[OCC1],
+              delta[OCC1_ISS], delta[OCC2], delta[OCC2_ISS]);
+  if (extra > 0) {
+    std::printf("qld_sim: %llu slots charged beyond whole passes (abandoned chased passes)\n",
+                static_cast<unsigned long long>(extra));
+  }
+  if (delta[OCC2] > 0) {
+    const double measured = ratio(delta[OCC2_ISS], delta[OCC2]);
+    std::printf("target issue-two(%s): measured %.1f%% of %u cycles, target %.1f%%, %s\n",
+                options_.name.c_str(), 100.0 * measured, delta[OCC2], 100.0 * TARGET_ISSUE_TWO,
+                verdict(measured >= TARGET_ISSUE_TWO));
+  } else {
+    std::printf("target issue-two(%s): no cycle had two or more contexts occupied\n",
+                options_.name.c_str());
+  }
+  if (delta[OCC1] > 0) {
+    const double measured = ratio(delta[OCC1_ISS], delta[OCC1]);
+    std::printf("target issue-one(%s): measured %.1f%% of %u cycles, target %.1f%% (144 of 158), "
+                "%s\n",
+                options_.name.c_str(), 100.0 * measured, delta[OCC1], 100.0 * TARGET_ISSUE_ONE,
+                verdict(measured >= TARGET_ISSUE_ONE));
+  } else {
+    std::printf("target issue-one(%s): no cycle had exactly one context occupied\n",
+                options_.name.c_str());
+  }
+}
+
+// Latency jobs that arrived while every bulk context held a bulk job, from
+// acceptance to the status beat
+void Bench::report_targets() {
+  if (!options_.latency_target) return;
+  int count        = 0;
+  long long margin = 0;
+  const Job* worst = nullptr;
+  for (const Job& job : jobs_) {
+    if (!job.done || job.bad || !job.latency || !job.contended) continue;
+    ++count;
+    const long long time  = static_cast<long long>(job.done_cycle - job.accept_cycle);
+    const long long slack = time - (400 + 160LL * (job.iterations + 1));
+    if (!worst || slack > margin) {
+      worst  = &job;
+      margin = slack;
+    }
+  }
+  if (!worst) {
+    fail(nullptr, "latency target: no latency job arrived while every bulk context was busy");
+    std::printf("target latency(%s): not measured, missed\n", options_.name.c_str());
+    return;
+  }
+  const long long time  = static_cast<long long>(worst->done_cycle - worst->accept_cycle);
+  const long long bound = 400 + 160LL * (worst->iterations + 1);
+  std::printf("target latency(%s): measured %lld cycles at %d iterations (worst of %d jobs), "
+              "target %lld, %s\n",
+              options_.name.c_str(), time, worst->iterations, count, bound,
+              verdict(time <= bound));
+}
+
+// -----------------------------------------------------------------------------
+// Latency admission
+// -----------------------------------------------------------------------------
+// Latency jobs may take a shared context only while no bulk descriptor waits.
+// A bulk descriptor accepted well before the newest of them was requested must
+// not go on waiting while they hold every shared context.
+void Bench::check_admission() {
+  if (admission_failed_ || build_.num_ctx < 2) return;
+  uint64_t newest = 0;
+  for (int c = 0; c < build_.num_ctx - 1; ++c) {
+    const int index = ctx_job_[c];
+    if (index < 0 || !jobs_[index].latency) return;
+    newest = std::max(newest, jobs_[index].request_cycle);
+  }
+  for (int q = 0; q < options_.queues; ++q) {
+    if (is_latency(q) || waiting_[q] == 0 || enabled_at_[q] == UINT64_MAX) continue;
+    for (size_t i = request_ptr_[q]; i < accepted_[q].size(); ++i) {
+      const Job& job = jobs_[accepted_[q][i]];
+      if (job.bad) continue;
+      const uint64_t since = std::max(job.accept_cycle, enabled_at_[q]);
+      if (since + ADMIT_SLACK < newest && cycle_ - since > ADMIT_WAIT_LIMIT) {
+        char text[200];
+        std::snprintf(text, sizeof text,
+                      "latency jobs hold every shared context while bulk job %d (queue %d) has "
+                      "waited since cycle %llu",
+                      job.index, q, static_cast<unsigned long long>(since));
+        fail(nullptr, text);
+        admission_failed_ = true;
+        return;
+      }
+      break;
+    }
+  }
+}
+
+}  // namespace tb
