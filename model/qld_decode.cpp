@@ -14,6 +14,7 @@ namespace {
 constexpr int kLlrMin = -8;
 constexpr int kLlrMax = 7;
 constexpr int kMaxIterCap = 255;
+constexpr int kMaxStallPasses = 255;
 
 // -----------------------------------------------------------------------------
 // Code graph
@@ -193,6 +194,9 @@ DecodeResult decode(const Code& code, const DecodeConfig& config, const std::vec
   if (config.iter_cap < 0 || config.iter_cap > kMaxIterCap) {
     throw std::invalid_argument("decode: iter_cap outside 0 to 255");
   }
+  if (config.stall_passes < 0 || config.stall_passes > kMaxStallPasses) {
+    throw std::invalid_argument("decode: stall_passes outside 0 to 255");
+  }
   if (static_cast<int>(llr.size()) != code.n()) throw std::invalid_argument("decode: wrong frame length");
   for (int value : llr) {
     if (value < kLlrMin || value > kLlrMax) throw std::invalid_argument("decode: LLR outside 4 bits");
@@ -224,6 +228,8 @@ DecodeResult decode(const Code& code, const DecodeConfig& config, const std::vec
 
   DecodeResult result;
   result.hd.assign(code.n(), 0);
+  int minimum_weight = 0;
+  int passes_without_minimum = 0;
 
   for (int pass = 0;; ++pass) {
     CheckArrays& previous = work.previous;
@@ -289,12 +295,26 @@ DecodeResult decode(const Code& code, const DecodeConfig& config, const std::vec
     result.flips = flips;
     result.syn_weight = syn_weight;
     std::swap(work.previous, work.current);
+
+    // Only a strictly lower weight counts as a new minimum
+    if (pass == 0 || syn_weight < minimum_weight) {
+      minimum_weight = syn_weight;
+      passes_without_minimum = 0;
+    } else {
+      ++passes_without_minimum;
+    }
+
+    // Zero syndrome first, then the cap, then the stall stop
     if (syn_weight == 0) {
       result.result = RES_CORRECTED;
       break;
     }
     if (pass == config.iter_cap) {
       result.result = RES_UNCORRECTABLE;
+      break;
+    }
+    if (config.stall_passes != 0 && passes_without_minimum >= config.stall_passes) {
+      result.result = RES_STALLED;
       break;
     }
   }

@@ -7,6 +7,7 @@
 #include <sys/stat.h>
 
 #include <algorithm>
+#include <cmath>
 #include <cstdlib>
 #include <fstream>
 #include <sstream>
@@ -34,6 +35,7 @@ constexpr int kBankDepth      = 88;
 constexpr int kSignDistance   = 9;
 constexpr int kLlrMin         = -8;
 constexpr int kLlrMax         = 7;
+constexpr double kPi          = 3.14159265358979323846;
 
 [[noreturn]] void fail(const std::string& message) { throw std::runtime_error(message); }
 
@@ -438,6 +440,102 @@ SenseFrame hard_read(const Code& code, const std::vector<uint8_t>& codeword, dou
     frame.planes[0][v] = static_cast<uint8_t>((codeword[v] & 1) ^ flip);
   }
   return frame;
+}
+
+// -----------------------------------------------------------------------------
+// Soft-read channel
+// -----------------------------------------------------------------------------
+namespace {
+
+// Upper tail of the standard normal
+double upper_tail(double x) { return 0.5 * std::erfc(x / std::sqrt(2.0)); }
+
+// Probability of lying between two standard scores, taken from the nearer tail
+// so that intervals deep in one tail keep their precision
+double normal_interval(double low, double high) {
+  if (high <= 0.0) return upper_tail(-high) - upper_tail(-low);
+  if (low >= 0.0) return upper_tail(low) - upper_tail(high);
+  return 1.0 - upper_tail(-low) - upper_tail(high);
+}
+
+void check_sense(int sense, const char* where) {
+  if (sense < SENSE_HARD || sense > SENSE_SOFT3) {
+    throw std::invalid_argument(std::string(where) + ": sense mode outside 0 to 3");
+  }
+}
+
+}  // namespace
+
+double sigma_for_rber(double rber) {
+  if (!(rber > 0.0 && rber < 0.5)) throw std::invalid_argument("sigma_for_rber: RBER outside (0, 0.5)");
+
+  // Bisection on 1 / sigma, which the tail probability falls with
+  double low = 0.0;
+  double high = 40.0;
+  for (int step = 0; step < 200; ++step) {
+    const double middle = 0.5 * (low + high);
+    if (upper_tail(middle) > rber) {
+      low = middle;
+    } else {
+      high = middle;
+    }
+  }
+  return 1.0 / (0.5 * (low + high));
+}
+
+// Box-Muller, cosine branch only, so every call takes exactly two uniforms
+double read_voltage(int bit, double sigma, Rng& rng) {
+  const double level = bit & 1 ? -1.0 : 1.0;
+  if (sigma == 0.0) return level;
+  const double radius = std::sqrt(-2.0 * std::log(1.0 - rng.uniform()));
+  const double angle = 2.0 * kPi * rng.uniform();
+  return level + sigma * radius * std::cos(angle);
+}
+
+int table_index(double voltage, int sense) {
+  check_sense(sense, "table_index");
+  const double magnitude = std::fabs(voltage);
+  int index = voltage < 0.0 ? 4 : 0;
+  for (int k = 0; k < sense; ++k) index += magnitude > kSoftThresholds[k] ? 1 : 0;
+  return index;
+}
+
+SenseFrame soft_read(const Code& code, const std::vector<uint8_t>& codeword, double rber, int sense, Rng& rng) {
+  if (static_cast<int>(codeword.size()) != code.n()) throw std::invalid_argument("soft_read: wrong frame length");
+  if (!(rber >= 0.0 && rber < 0.5)) throw std::invalid_argument("soft_read: RBER outside [0, 0.5)");
+  check_sense(sense, "soft_read");
+
+  const double sigma = rber > 0.0 ? sigma_for_rber(rber) : 0.0;
+  SenseFrame frame;
+  frame.num_planes = sense + 1;
+  for (int p = 0; p <= sense; ++p) frame.planes[p].resize(codeword.size());
+  for (size_t v = 0; v < codeword.size(); ++v) {
+    const double voltage = read_voltage(codeword[v], sigma, rng);
+    const double magnitude = std::fabs(voltage);
+    frame.planes[0][v] = voltage < 0.0 ? 1 : 0;
+    for (int k = 1; k <= sense; ++k) frame.planes[k][v] = magnitude > kSoftThresholds[k - 1] ? 1 : 0;
+  }
+  return frame;
+}
+
+std::array<double, 8> region_llr(double rber, int sense) {
+  check_sense(sense, "region_llr");
+  const double sigma = sigma_for_rber(rber);
+
+  // Each region is an interval of voltage, taken on its own side of 0 V
+  std::array<double, 8> llr{};
+  for (int hard = 0; hard < 2; ++hard) {
+    for (int n = 0; n <= sense; ++n) {
+      const double inner = n == 0 ? 0.0 : kSoftThresholds[n - 1];
+      const double outer = n == sense ? HUGE_VAL : kSoftThresholds[n];
+      const double low = hard ? -outer : inner;
+      const double high = hard ? -inner : outer;
+      const double zero = normal_interval((low - 1.0) / sigma, (high - 1.0) / sigma);
+      const double one = normal_interval((low + 1.0) / sigma, (high + 1.0) / sigma);
+      llr[hard * 4 + n] = std::log(zero) - std::log(one);
+    }
+  }
+  return llr;
 }
 
 std::vector<int> map_llr(const DecodeConfig& config, const SenseFrame& frame) {

@@ -88,6 +88,24 @@ SenseFrame hard_read(const Code& code, const std::vector<uint8_t>& codeword,
                      double rber, Rng& rng);
 
 // -----------------------------------------------------------------------------
+// Soft-read channel
+// -----------------------------------------------------------------------------
+// Cell voltages are Gaussian around +1 (bit 0) and -1 (bit 1). The hard read
+// is 1 below 0 V, and soft plane k is 1 when |v| exceeds kSoftThresholds[k - 1].
+inline constexpr std::array<double, 3> kSoftThresholds{{0.15, 0.30, 0.55}};
+
+double sigma_for_rber(double rber);
+double read_voltage(int bit, double sigma, Rng& rng);
+int table_index(double voltage, int sense);
+
+SenseFrame soft_read(const Code& code, const std::vector<uint8_t>& codeword,
+                     double rber, int sense, Rng& rng);
+
+// Exact channel LLR, ln P(bit 0) / P(bit 1), of every table index of a sense
+// mode. Indices the mode never produces hold 0.
+std::array<double, 8> region_llr(double rber, int sense);
+
+// -----------------------------------------------------------------------------
 // Decoding
 // -----------------------------------------------------------------------------
 enum Result { RES_CORRECTED = 0, RES_UNCORRECTABLE = 1, RES_STALLED = 2, RES_ABORTED = 3 };
@@ -98,6 +116,7 @@ struct DecodeConfig {
   int limit = 15;
   int iter_cap = 20;
   std::array<int, 8> llr_table{{6, 6, 6, 6, -6, -6, -6, -6}};
+  int stall_passes = 0;
 };
 
 struct PassTrace {

@@ -22,23 +22,33 @@ using qld::DecodeConfig;
 using qld::DecodeResult;
 
 constexpr double kTargetFer = 1e-2;
+constexpr std::array<int, 8> kSoftTable{{1, 2, 4, 7, -1, -2, -4, -7}};
+const char* const kSenseNames[] = {"hard", "soft1", "soft2", "soft3"};
 
 std::string usage() {
   const DecodeConfig defaults;
   std::string table;
-  for (int e = 0; e < 8; ++e) table += (e ? "," : "") + std::to_string(defaults.llr_table[e]);
-  return "usage: qld_ref decode|fer --code NAME [options]\n"
-         "  --sense hard|soft1|soft2|soft3   sense mode (hard only for now)\n"
+  std::string soft_table;
+  for (int e = 0; e < 8; ++e) {
+    table += (e ? "," : "") + std::to_string(defaults.llr_table[e]);
+    soft_table += (e ? "," : "") + std::to_string(kSoftTable[e]);
+  }
+  return "usage: qld_ref decode|fer|sense --code NAME [options]\n"
+         "  decode                           decode one frame and print its pass trace\n"
+         "  fer                              frame error rate over an RBER range\n"
+         "  sense                            write frames of sense data to stdout\n"
+         "  --sense hard|soft1|soft2|soft3   sense mode (hard)\n"
          "  --rber A | A:B                   raw bit error rate, or a range\n"
          "  --points N                       points across a range, evenly spaced (5)\n"
-         "  --frames N                       frames per point for fer (2000)\n"
-         "  --frame N                        frame index for decode (0)\n"
+         "  --frames N                       frames per point (2000)\n"
+         "  --frame N                        frame index for decode, first frame for sense (0)\n"
          "  --seed N                         seed (1)\n"
          "  --iter-cap N                     last pass index (" + std::to_string(defaults.iter_cap) + ")\n"
+         "  --stall-passes N                 stall limit, 0 disables (0)\n"
          "  --msg-w N                        message width, 4 to 6 (" + std::to_string(defaults.msg_w) + ")\n"
          "  --offset N                       offset O (" + std::to_string(defaults.offset) + ")\n"
          "  --limit N                        v2c limit L (2^(msg_w-1) - 1)\n"
-         "  --llr e0,...,e7                  LLR table (" + table + ")\n"
+         "  --llr e0,...,e7                  LLR table (hard " + table + ", soft " + soft_table + ")\n"
          "  --threads N                      worker threads for fer (all cores)\n";
 }
 
@@ -52,7 +62,7 @@ struct UsageError : std::runtime_error {
 struct Options {
   std::string command;
   std::string code;
-  std::string sense = "hard";
+  int sense = qld::SENSE_HARD;
   double rber_low = 0.0;
   double rber_high = 0.0;
   bool have_rber = false;
@@ -63,6 +73,7 @@ struct Options {
   uint64_t seed = 1;
   int threads = 0;
   bool have_limit = false;
+  bool have_table = false;
   DecodeConfig config;
 };
 
@@ -89,7 +100,7 @@ double parse_rate(const std::string& text) {
   } catch (const std::exception&) {
     throw UsageError("--rber: bad number '" + text + "'");
   }
-  if (used != text.size() || !(value >= 0.0 && value <= 0.5)) throw UsageError("--rber must lie in 0 to 0.5");
+  if (used != text.size() || !(value >= 0.0 && value < 0.5)) throw UsageError("--rber must lie in 0 to 0.5");
   return value;
 }
 
@@ -97,7 +108,9 @@ Options parse_options(int argc, char** argv) {
   if (argc < 2) throw UsageError("no command");
   Options options;
   options.command = argv[1];
-  if (options.command != "decode" && options.command != "fer") throw UsageError("unknown command " + options.command);
+  if (options.command != "decode" && options.command != "fer" && options.command != "sense") {
+    throw UsageError("unknown command " + options.command);
+  }
 
   for (int i = 2; i < argc; ++i) {
     std::string option = argv[i];
@@ -115,7 +128,9 @@ Options parse_options(int argc, char** argv) {
     if (option == "--code") {
       options.code = value;
     } else if (option == "--sense") {
-      options.sense = value;
+      const auto name = std::find(std::begin(kSenseNames), std::end(kSenseNames), value);
+      if (name == std::end(kSenseNames)) throw UsageError("--sense takes hard, soft1, soft2 or soft3");
+      options.sense = static_cast<int>(name - std::begin(kSenseNames));
     } else if (option == "--rber") {
       const size_t colon = value.find(':');
       options.have_rber = true;
@@ -133,6 +148,8 @@ Options parse_options(int argc, char** argv) {
       options.seed = static_cast<uint64_t>(parse_long(option, value, 0, 0x7FFFFFFFFFFFFFFFL));
     } else if (option == "--iter-cap") {
       options.config.iter_cap = static_cast<int>(parse_long(option, value, 0, 255));
+    } else if (option == "--stall-passes") {
+      options.config.stall_passes = static_cast<int>(parse_long(option, value, 0, 255));
     } else if (option == "--msg-w") {
       options.config.msg_w = static_cast<int>(parse_long(option, value, 4, 6));
     } else if (option == "--offset") {
@@ -149,6 +166,7 @@ Options parse_options(int argc, char** argv) {
         options.config.llr_table[count++] = static_cast<int>(parse_long(option, entry, -8, 7));
       }
       if (count != 8) throw UsageError("--llr takes eight entries");
+      options.have_table = true;
     } else if (option == "--threads") {
       options.threads = static_cast<int>(parse_long(option, value, 1, 256));
     } else {
@@ -158,30 +176,25 @@ Options parse_options(int argc, char** argv) {
 
   // Cross checks
   if (options.code.empty()) throw UsageError("--code is required");
-  if (options.sense != "hard") {
-    if (options.sense == "soft1" || options.sense == "soft2" || options.sense == "soft3") {
-      throw UsageError("--sense " + options.sense + " is not supported yet, only hard reads are modelled");
-    }
-    throw UsageError("--sense takes hard, soft1, soft2 or soft3");
-  }
   if (!options.have_rber) throw UsageError("--rber is required");
   const int max_magnitude = (1 << (options.config.msg_w - 1)) - 1;
   if (!options.have_limit) options.config.limit = max_magnitude;
+  if (!options.have_table && options.sense != qld::SENSE_HARD) options.config.llr_table = kSoftTable;
   if (options.config.offset > max_magnitude || options.config.limit > max_magnitude) {
     throw UsageError("--offset and --limit must not exceed " + std::to_string(max_magnitude));
   }
   if (options.points == 0) options.points = options.range ? 5 : 1;
   if (!options.range && options.points != 1) throw UsageError("--points needs an RBER range");
   if (options.range && options.points < 2) throw UsageError("an RBER range needs two or more points");
-  if (options.command == "decode" && options.range) throw UsageError("decode takes one RBER");
+  if (options.command != "fer" && options.range) throw UsageError(options.command + " takes one RBER");
   return options;
 }
 
 // -----------------------------------------------------------------------------
 // Frames
 // -----------------------------------------------------------------------------
-// Every frame draws its data and its uniforms from its own stream, so a frame
-// sees the same errors at a lower RBER as a subset, whatever the thread count.
+// Every frame draws its data and its channel from its own stream, so a frame
+// is the same whatever the thread count or the process that makes it.
 uint64_t frame_seed(uint64_t seed, uint64_t frame) {
   uint64_t mixed = seed * 0x9E3779B97F4A7C15ull ^ (frame + 0x632BE59BD9B4E019ull);
   mixed = (mixed ^ (mixed >> 30)) * 0xBF58476D1CE4E5B9ull;
@@ -194,7 +207,9 @@ struct Frame {
   qld::SenseFrame sense;
 };
 
-void make_frame(const Code& code, const qld::Encoder& encoder, uint64_t seed, long index, double rber, Frame& frame) {
+// Hard frames keep the binary symmetric channel, so earlier hard sweeps repeat
+void make_frame(const Code& code, const qld::Encoder& encoder, uint64_t seed, long index, double rber, int sense,
+                Frame& frame) {
   qld::Rng rng(frame_seed(seed, static_cast<uint64_t>(index)));
   std::vector<uint8_t> info(code.k());
   uint64_t word = 0;
@@ -203,7 +218,34 @@ void make_frame(const Code& code, const qld::Encoder& encoder, uint64_t seed, lo
     info[i] = static_cast<uint8_t>((word >> (i & 63)) & 1);
   }
   frame.codeword = encoder.encode(info);
-  frame.sense = qld::hard_read(code, frame.codeword, rber, rng);
+  if (sense == qld::SENSE_HARD) {
+    frame.sense = qld::hard_read(code, frame.codeword, rber, rng);
+  } else {
+    frame.sense = qld::soft_read(code, frame.codeword, rber, sense, rng);
+  }
+}
+
+// One byte a bit: the table index in bits 2:0 and the codeword bit in bit 3
+void frame_bytes(const Frame& frame, std::vector<uint8_t>& bytes) {
+  const size_t n = frame.codeword.size();
+  bytes.resize(n);
+  for (size_t v = 0; v < n; ++v) {
+    int index = (frame.sense.planes[0][v] & 1) * 4;
+    for (int p = 1; p < frame.sense.num_planes; ++p) index += frame.sense.planes[p][v] & 1;
+    bytes[v] = static_cast<uint8_t>(index | (frame.codeword[v] & 1) << 3);
+  }
+}
+
+// Position-weighted sum of the frame bytes, modulo 2^64. The sum-product
+// reference computes the same figure from the bytes it reads.
+uint64_t frame_digest(const std::vector<uint8_t>& bytes, long index) {
+  uint64_t position = static_cast<uint64_t>(index) * bytes.size();
+  uint64_t digest = 0;
+  for (uint8_t byte : bytes) {
+    digest += (byte + 1ull) * (position * 0x9E3779B97F4A7C15ull + 0x632BE59BD9B4E019ull);
+    ++position;
+  }
+  return digest;
 }
 
 int data_errors(const Code& code, const std::vector<uint8_t>& decoded, const std::vector<uint8_t>& codeword) {
@@ -227,11 +269,29 @@ std::string table_text(const DecodeConfig& config) {
   return text;
 }
 
+std::string llr_text(double rber, int sense) {
+  const std::array<double, 8> llr = qld::region_llr(rber, sense);
+  std::string text;
+  char number[32];
+  for (int e = 0; e < 8; ++e) {
+    std::snprintf(number, sizeof number, "%s%.17g", e ? "," : "", llr[e]);
+    text += number;
+  }
+  return text;
+}
+
 void print_setup(const Options& options, const Code& code) {
   std::printf("code        %s (Z %d, %d x %d, n %d, k %d)\n", code.name.c_str(), code.z, code.rows, code.cols,
               code.n(), code.k());
-  std::printf("decoder     msg_w %d, offset %d, limit %d, iter_cap %d, llr %s\n", options.config.msg_w,
-              options.config.offset, options.config.limit, options.config.iter_cap, table_text(options.config).c_str());
+  std::printf("decoder     msg_w %d, offset %d, limit %d, iter_cap %d, stall_passes %d, llr %s\n",
+              options.config.msg_w, options.config.offset, options.config.limit, options.config.iter_cap,
+              options.config.stall_passes, table_text(options.config).c_str());
+  if (options.sense == qld::SENSE_HARD) {
+    std::printf("channel     binary symmetric\n");
+  } else {
+    std::printf("channel     gaussian at +-1 V, soft thresholds %.2f %.2f %.2f V\n", qld::kSoftThresholds[0],
+                qld::kSoftThresholds[1], qld::kSoftThresholds[2]);
+  }
 }
 
 // -----------------------------------------------------------------------------
@@ -241,7 +301,7 @@ int run_decode(const Options& options) {
   const Code code = qld::load_code(options.code);
   const qld::Encoder encoder(code);
   Frame frame;
-  make_frame(code, encoder, options.seed, options.frame, options.rber_low, frame);
+  make_frame(code, encoder, options.seed, options.frame, options.rber_low, options.sense, frame);
   const std::vector<int> llr = qld::map_llr(options.config, frame.sense);
   const DecodeResult result = qld::decode(code, options.config, llr);
 
@@ -249,8 +309,9 @@ int run_decode(const Options& options) {
   for (int v = 0; v < code.n(); ++v) channel_errors += frame.sense.planes[0][v] != frame.codeword[v];
 
   print_setup(options, code);
-  std::printf("frame       %ld, seed %llu, rber %.4e, %d channel errors\n", options.frame,
-              static_cast<unsigned long long>(options.seed), options.rber_low, channel_errors);
+  std::printf("frame       %ld, seed %llu, sense %s, rber %.4e, %d channel errors\n", options.frame,
+              static_cast<unsigned long long>(options.seed), kSenseNames[options.sense], options.rber_low,
+              channel_errors);
   std::printf("\npass  syn_weight  flips\n");
   for (size_t p = 0; p < result.passes.size(); ++p) {
     std::printf("%4zu  %10d  %5d\n", p, result.passes[p].syn_weight, result.passes[p].flips);
@@ -264,6 +325,32 @@ int run_decode(const Options& options) {
 }
 
 // -----------------------------------------------------------------------------
+// sense
+// -----------------------------------------------------------------------------
+// One text header line, then n bytes a frame (see frame_bytes)
+int run_sense(const Options& options) {
+  const Code code = qld::load_code(options.code);
+  const qld::Encoder encoder(code);
+  const double rber = options.rber_low;
+  const std::string llr = rber > 0.0 ? llr_text(rber, options.sense) : "none";
+  std::printf("QLDSENSE code %s n %d first %ld frames %ld seed %llu sense %s rber %.17g llr %s\n", code.name.c_str(),
+              code.n(), options.frame, options.frames, static_cast<unsigned long long>(options.seed),
+              kSenseNames[options.sense], rber, llr.c_str());
+
+  Frame frame;
+  std::vector<uint8_t> bytes;
+  for (long index = options.frame; index < options.frame + options.frames; ++index) {
+    make_frame(code, encoder, options.seed, index, rber, options.sense, frame);
+    frame_bytes(frame, bytes);
+    if (std::fwrite(bytes.data(), 1, bytes.size(), stdout) != bytes.size()) {
+      throw std::runtime_error("write to stdout failed");
+    }
+  }
+  if (std::fflush(stdout) != 0) throw std::runtime_error("write to stdout failed");
+  return 0;
+}
+
+// -----------------------------------------------------------------------------
 // fer
 // -----------------------------------------------------------------------------
 struct PointResult {
@@ -271,6 +358,7 @@ struct PointResult {
   long failed = 0;
   long miscorrected = 0;
   long iterations = 0;
+  uint64_t digest = 0;
 };
 
 PointResult run_point(const Options& options, const Code& code, const qld::Encoder& encoder, double rber,
@@ -279,25 +367,28 @@ PointResult run_point(const Options& options, const Code& code, const qld::Encod
   std::atomic<long> failed{0};
   std::atomic<long> miscorrected{0};
   std::atomic<long> iterations{0};
+  std::atomic<uint64_t> digest{0};
   std::vector<std::string> errors(threads);
 
   auto worker = [&](int id) {
     try {
       Frame frame;
-      long local_failed = 0;
-      long local_miscorrected = 0;
-      long local_iterations = 0;
+      std::vector<uint8_t> bytes;
+      PointResult local;
       for (long index = next_frame++; index < options.frames; index = next_frame++) {
-        make_frame(code, encoder, options.seed, index, rber, frame);
+        make_frame(code, encoder, options.seed, index, rber, options.sense, frame);
+        frame_bytes(frame, bytes);
+        local.digest += frame_digest(bytes, index);
         const DecodeResult result = qld::decode(code, options.config, qld::map_llr(options.config, frame.sense));
         const bool data_ok = data_errors(code, result.hd, frame.codeword) == 0;
-        local_iterations += result.iterations;
-        if (result.result != qld::RES_CORRECTED || !data_ok) ++local_failed;
-        if (result.result == qld::RES_CORRECTED && !data_ok) ++local_miscorrected;
+        local.iterations += result.iterations;
+        if (result.result != qld::RES_CORRECTED || !data_ok) ++local.failed;
+        if (result.result == qld::RES_CORRECTED && !data_ok) ++local.miscorrected;
       }
-      failed += local_failed;
-      miscorrected += local_miscorrected;
-      iterations += local_iterations;
+      failed += local.failed;
+      miscorrected += local.miscorrected;
+      iterations += local.iterations;
+      digest += local.digest;
     } catch (const std::exception& error) {
       errors[id] = error.what();
       next_frame = options.frames;
@@ -310,10 +401,10 @@ PointResult run_point(const Options& options, const Code& code, const qld::Encod
   for (const auto& error : errors) {
     if (!error.empty()) throw std::runtime_error(error);
   }
-  return PointResult{rber, failed.load(), miscorrected.load(), iterations.load()};
+  return PointResult{rber, failed.load(), miscorrected.load(), iterations.load(), digest.load()};
 }
 
-// Interpolated in log FER where both points are nonzero, else linearly
+// Log-linear between the bracketing points, linear when the lower FER is 0
 bool crossing(const PointResult& below, const PointResult& above, long frames, double& rber) {
   const double fer_low = static_cast<double>(below.failed) / frames;
   const double fer_high = static_cast<double>(above.failed) / frames;
@@ -335,9 +426,9 @@ int run_fer(const Options& options) {
   const int threads = static_cast<int>(std::min<long>(options.threads > 0 ? options.threads : cores, options.frames));
 
   print_setup(options, code);
-  std::printf("run         sense %s, %ld frames a point, seed %llu, %d threads\n\n", options.sense.c_str(),
+  std::printf("run         sense %s, %ld frames a point, seed %llu, %d threads\n\n", kSenseNames[options.sense],
               options.frames, static_cast<unsigned long long>(options.seed), threads);
-  std::printf("rber        frames  failed  fer         miscorrected  mean_iter\n");
+  std::printf("rber        frames  failed  fer         miscorrected  mean_iter  digest\n");
   std::fflush(stdout);
 
   std::vector<PointResult> points;
@@ -347,9 +438,10 @@ int run_fer(const Options& options) {
                                                                      (options.points - 1);
     const PointResult point = run_point(options, code, encoder, rber, threads);
     points.push_back(point);
-    std::printf("%.4e  %6ld  %6ld  %.4e  %12ld  %9.2f\n", point.rber, options.frames, point.failed,
+    std::printf("%.4e  %6ld  %6ld  %.4e  %12ld  %9.2f  %016llx\n", point.rber, options.frames, point.failed,
                 static_cast<double>(point.failed) / options.frames, point.miscorrected,
-                static_cast<double>(point.iterations) / options.frames);
+                static_cast<double>(point.iterations) / options.frames,
+                static_cast<unsigned long long>(point.digest));
     std::fflush(stdout);
   }
 
@@ -359,9 +451,9 @@ int run_fer(const Options& options) {
     found = crossing(points[p], points[p + 1], options.frames, rber);
   }
   if (found) {
-    std::printf("\nfer 1e-2 at rber %.4e\n", rber);
+    std::printf("\nthreshold %.4e\n", rber);
   } else {
-    std::printf("\nfer 1e-2 not bracketed\n");
+    std::printf("\nthreshold none\n");
   }
   return 0;
 }
@@ -371,7 +463,9 @@ int run_fer(const Options& options) {
 int main(int argc, char** argv) {
   try {
     const Options options = parse_options(argc, argv);
-    return options.command == "decode" ? run_decode(options) : run_fer(options);
+    if (options.command == "decode") return run_decode(options);
+    if (options.command == "sense") return run_sense(options);
+    return run_fer(options);
   } catch (const UsageError& error) {
     std::fprintf(stderr, "qld_ref: %s\n%s", error.what(), usage().c_str());
     return 2;

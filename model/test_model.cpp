@@ -6,6 +6,7 @@
 #include <unistd.h>
 
 #include <algorithm>
+#include <cmath>
 #include <cstdio>
 #include <cstdlib>
 #include <fstream>
@@ -71,12 +72,13 @@ Code make_code(int z, int rows, int cols, std::vector<Circulant> circs) {
   return code;
 }
 
-DecodeConfig make_config(int msg_w, int offset, int limit, int iter_cap) {
+DecodeConfig make_config(int msg_w, int offset, int limit, int iter_cap, int stall_passes = 0) {
   DecodeConfig config;
   config.msg_w = msg_w;
   config.offset = offset;
   config.limit = limit;
   config.iter_cap = iter_cap;
+  config.stall_passes = stall_passes;
   return config;
 }
 
@@ -168,6 +170,56 @@ void test_hand_decodes() {
   check(throws([&] { qld::decode(single3, make_config(4, 1, 8, 20), {3, 2, -1}); }), "limit above M refused");
   check(throws([&] { qld::decode(single3, make_config(5, 1, 15, 20), {3, 8, -1}); }), "LLR above 7 refused");
   check(throws([&] { qld::decode(single3, make_config(5, 1, 15, 20), {3, 2}); }), "short frame refused");
+}
+
+// -----------------------------------------------------------------------------
+// Stall stop
+// -----------------------------------------------------------------------------
+void test_stall() {
+  constexpr int C = qld::RES_CORRECTED;
+  constexpr int U = qld::RES_UNCORRECTABLE;
+  constexpr int S = qld::RES_STALLED;
+
+  // Two separate checks. The first corrects in pass 1, and the second keeps
+  // weight 1 because its tie on min1 leaves every c2v at 0 under offset 1.
+  // Weights run 2, 1, 1, 1 and on.
+  const Code pair = make_code(1, 2, 6, {{0, 0, 0}, {0, 1, 0}, {0, 2, 0}, {1, 3, 0}, {1, 4, 0}, {1, 5, 0}});
+  const std::vector<int> llr = {3, 2, -1, 1, 1, -1};
+  const std::vector<uint8_t> settled = {0, 0, 0, 0, 0, 1};
+  auto trace = [](int passes) {
+    std::vector<PassTrace> weights{{2, 0}};
+    for (int p = 1; p < passes; ++p) weights.push_back({1, 1});
+    return weights;
+  };
+  check_decode("stall 0 disables", pair, make_config(5, 1, 15, 5, 0), llr, {U, 5, 1, 1, settled, trace(6)});
+  check_decode("stall 1, equal weight is no new minimum", pair, make_config(5, 1, 15, 5, 1), llr,
+               {S, 2, 1, 1, settled, trace(3)});
+  check_decode("stall 2 counts from the last new minimum", pair, make_config(5, 1, 15, 5, 2), llr,
+               {S, 3, 1, 1, settled, trace(4)});
+  check_decode("stall 3 before the cap", pair, make_config(5, 1, 15, 5, 3), llr, {S, 4, 1, 1, settled, trace(5)});
+  check_decode("stall 3 at the cap ends UNCORRECTABLE", pair, make_config(5, 1, 15, 4, 3), llr,
+               {U, 4, 1, 1, settled, trace(5)});
+  check_decode("stall 4 at the cap ends UNCORRECTABLE", pair, make_config(5, 1, 15, 5, 4), llr,
+               {U, 5, 1, 1, settled, trace(6)});
+
+  // Weights 1, 1, 0: stall 1 stops a frame that would correct
+  const Code chain = make_code(1, 2, 3, {{0, 0, 0}, {0, 1, 0}, {1, 1, 0}, {1, 2, 0}});
+  check_decode("stall 1 stops before a correction", chain, make_config(5, 0, 15, 20, 1), {-3, 1, 3},
+               {S, 1, 0, 1, {1, 0, 0}, {{1, 0}, {1, 0}}});
+  check_decode("stall 2 lets it correct", chain, make_config(5, 0, 15, 20, 2), {-3, 1, 3},
+               {C, 2, 1, 0, {0, 0, 0}, {{1, 0}, {1, 0}, {0, 1}}});
+
+  // Pass 0 only sets the minimum
+  const Code single3 = make_code(1, 1, 3, {{0, 0, 0}, {0, 1, 0}, {0, 2, 0}});
+  check_decode("stall 1, error-free frame", single3, make_config(5, 1, 15, 20, 1), {3, 2, 1},
+               {C, 0, 0, 0, {0, 0, 0}, {{0, 0}}});
+  check_decode("stall 1, iteration cap 0", single3, make_config(5, 2, 15, 0, 1), {3, 2, -1},
+               {U, 0, 0, 1, {0, 0, 1}, {{1, 0}}});
+  check_decode("stall 1, weight 1 again in pass 1", single3, make_config(5, 2, 15, 20, 1), {3, 2, -1},
+               {S, 1, 0, 1, {0, 0, 1}, {{1, 0}, {1, 0}}});
+
+  check(throws([&] { qld::decode(pair, make_config(5, 1, 15, 5, 256), llr); }), "stall_passes 256 refused");
+  check(throws([&] { qld::decode(pair, make_config(5, 1, 15, 5, -1), llr); }), "negative stall_passes refused");
 }
 
 // -----------------------------------------------------------------------------
@@ -281,12 +333,39 @@ DecodeResult naive_decode(const Code& code, const DecodeConfig& config, const st
   }
 }
 
+// Where the termination rules stop a run, read from the trace of the same
+// frame decoded with no stall stop
+struct Stop {
+  int result;
+  int pass;
+};
+
+Stop expected_stop(const std::vector<PassTrace>& passes, int iter_cap, int stall_passes) {
+  int minimum = 0;
+  int idle = 0;
+  for (int p = 0; p < static_cast<int>(passes.size()); ++p) {
+    const int weight = passes[p].syn_weight;
+    if (weight == 0) return {qld::RES_CORRECTED, p};
+    if (p == iter_cap) return {qld::RES_UNCORRECTABLE, p};
+    if (p > 0 && weight >= minimum) {
+      ++idle;
+    } else {
+      minimum = weight;
+      idle = 0;
+    }
+    if (stall_passes > 0 && idle == stall_passes) return {qld::RES_STALLED, p};
+  }
+  return {-1, -1};
+}
+
 void test_random_decodes() {
   group("random decodes", [] {
     qld::Rng rng(2024);
     int mismatches = 0;
     int corrected = 0;
     int multi_pass = 0;
+    int stall_mismatches = 0;
+    int stalls = 0;
     const int cases = 400;
     for (int n = 0; n < cases; ++n) {
       const int z = std::vector<int>{1, 2, 3, 5, 8}[rng.below(5)];
@@ -321,7 +400,28 @@ void test_random_decodes() {
       if (!same) ++mismatches;
       if (naive.result == qld::RES_CORRECTED && naive.iterations > 0) ++corrected;
       if (naive.iterations > 1) ++multi_pass;
+
+      // Same frame with a stall stop, against the stop read from the trace
+      DecodeConfig stalling = config;
+      stalling.stall_passes = 1 + static_cast<int>(rng.below(3));
+      const Stop stop = expected_stop(naive.passes, config.iter_cap, stalling.stall_passes);
+      const DecodeResult stalled = qld::decode(code, stalling, llr);
+      DecodeConfig truncated = config;
+      truncated.iter_cap = std::max(stop.pass, 0);
+      const DecodeResult prefix = naive_decode(code, truncated, llr);
+      bool stall_same = stop.pass >= 0 && stalled.result == stop.result && stalled.iterations == stop.pass &&
+                        stalled.hd == prefix.hd && stalled.passes.size() == static_cast<size_t>(stop.pass + 1);
+      for (int p = 0; stall_same && p <= stop.pass; ++p) {
+        stall_same = stalled.passes[p].syn_weight == naive.passes[p].syn_weight &&
+                     stalled.passes[p].flips == naive.passes[p].flips;
+      }
+      if (stall_same) stall_same = stalled.flips == naive.passes[stop.pass].flips;
+      if (!stall_same) ++stall_mismatches;
+      if (stop.result == qld::RES_STALLED) ++stalls;
     }
+    check(stall_mismatches == 0, "random decodes with a stall stop match, " + std::to_string(stall_mismatches) +
+                                     " of " + std::to_string(cases) + " differ");
+    check(stalls > cases / 10, "random decodes stall some frames (" + std::to_string(stalls) + ")");
     check(mismatches == 0, "random decodes match, " + std::to_string(mismatches) + " of " + std::to_string(cases) +
                                " differ");
     check(corrected > cases / 20 && multi_pass > cases / 4, "random decodes correct some frames over several passes");
@@ -405,6 +505,150 @@ void test_channel() {
     flipped = 0;
     for (int v = 0; v < code.n(); ++v) flipped += noisy[v] != word[v];
     check(flipped > 900 && flipped < 1100, "RBER 0.1 flips about a tenth");
+  });
+}
+
+// -----------------------------------------------------------------------------
+// Soft-read channel
+// -----------------------------------------------------------------------------
+double normal_tail(double x) { return 0.5 * std::erfc(x / std::sqrt(2.0)); }
+
+int errors_against(const std::vector<uint8_t>& plane, const std::vector<uint8_t>& word) {
+  int errors = 0;
+  for (size_t v = 0; v < word.size(); ++v) errors += plane[v] != word[v];
+  return errors;
+}
+
+void test_soft_channel() {
+  const Code code = make_code(16, 1, 625, {{0, 0, 0}});
+  const double t1 = qld::kSoftThresholds[0];
+  const double t2 = qld::kSoftThresholds[1];
+  const double t3 = qld::kSoftThresholds[2];
+
+  group("soft thresholds and table index", [&] {
+    check(0.0 < t1 && t1 < t2 && t2 < t3 && t3 < 1.0, "thresholds rise between 0 and 1 V");
+    for (double rber : {1e-4, 1e-2, 0.2}) {
+      const double sigma = qld::sigma_for_rber(rber);
+      check(std::fabs(normal_tail(1.0 / sigma) / rber - 1.0) < 1e-9,
+            "sigma inverts the tail at " + std::to_string(rber));
+    }
+    check(qld::table_index(t1, 3) == 0 && qld::table_index(std::nextafter(t1, 1.0), 3) == 1, "plane 1 above t1 only");
+    check(qld::table_index(-t2, 3) == 5 && qld::table_index(std::nextafter(-t2, -1.0), 3) == 6, "plane 2 below -t2");
+    check(qld::table_index(-2.0, 3) == 7 && qld::table_index(2.0, 3) == 3, "all planes far from 0 V");
+    check(qld::table_index(2.0, 1) == 1 && qld::table_index(2.0, 2) == 2 && qld::table_index(-2.0, 0) == 4,
+          "a mode counts only its own planes");
+    check(qld::table_index(0.0, 3) == 0 && qld::table_index(-1e-12, 3) == 4, "hard read is 1 below 0 V");
+
+    // Count of planes never falls as |v| rises
+    bool monotone = true;
+    int last_positive = 0;
+    int last_negative = 4;
+    for (int step = 0; step <= 2000; ++step) {
+      const double magnitude = step * 1e-3 + 1e-12;
+      const int positive = qld::table_index(magnitude, 3);
+      const int negative = qld::table_index(-magnitude, 3);
+      monotone = monotone && positive >= last_positive && negative >= last_negative && negative - 4 == positive;
+      last_positive = positive;
+      last_negative = negative;
+    }
+    check(monotone && last_positive == 3, "plane count rises with |v| on both sides");
+    check(throws([] { qld::table_index(0.5, 4); }), "sense mode 4 refused");
+  });
+
+  group("soft read", [&] {
+    qld::Rng source(31);
+    const std::vector<uint8_t> word = random_bits(source, code.n());
+
+    // Planes are the table index of one voltage a bit
+    for (int sense = 0; sense <= 3; ++sense) {
+      qld::Rng first(77), second(77);
+      const qld::SenseFrame frame = qld::soft_read(code, word, 2e-2, sense, first);
+      const double sigma = qld::sigma_for_rber(2e-2);
+      bool same = frame.num_planes == sense + 1;
+      bool nested = true;
+      for (int v = 0; same && v < code.n(); ++v) {
+        const int index = qld::table_index(qld::read_voltage(word[v], sigma, second), sense);
+        int count = 0;
+        for (int p = 1; p <= sense; ++p) count += frame.planes[p][v];
+        same = index == frame.planes[0][v] * 4 + count;
+        for (int p = 2; p <= sense; ++p) nested = nested && frame.planes[p][v] <= frame.planes[p - 1][v];
+      }
+      check(same, "sense " + std::to_string(sense) + ": planes follow the voltage");
+      check(nested, "sense " + std::to_string(sense) + ": plane k set only with plane k - 1");
+    }
+
+    // Hard read error rate
+    for (double rber : {1e-2, 5e-2}) {
+      qld::Rng rng(101);
+      long errors = 0;
+      const int frames = 40;
+      for (int f = 0; f < frames; ++f) {
+        errors += errors_against(qld::soft_read(code, word, rber, 3, rng).planes[0], word);
+      }
+      const double expected = rber * frames * code.n();
+      check(std::fabs(errors - expected) < 4.0 * std::sqrt(expected), "hard read errors " + std::to_string(errors) +
+                                                                          " near " + std::to_string(expected));
+    }
+
+    // RBER 0 reads the codeword with every soft plane set
+    qld::Rng rng(5);
+    const qld::SenseFrame clean = qld::soft_read(code, word, 0.0, 3, rng);
+    check(clean.planes[0] == word && clean.planes[3] == std::vector<uint8_t>(code.n(), 1), "RBER 0 is all confident");
+    check(throws([&] { qld::soft_read(code, word, 0.5, 3, rng); }), "RBER 0.5 refused");
+    check(throws([&] { qld::soft_read(code, word, 1e-2, 4, rng); }), "sense mode 4 refused");
+    check(throws([&] { qld::soft_read(code, std::vector<uint8_t>(10), 1e-2, 3, rng); }), "short frame refused");
+  });
+
+  group("region LLRs", [&] {
+    for (double rber : {3e-3, 1e-2, 3e-2}) {
+      const double hard = std::log((1.0 - rber) / rber);
+      for (int sense = 0; sense <= 3; ++sense) {
+        const std::array<double, 8> llr = qld::region_llr(rber, sense);
+        const std::string name = "rber " + std::to_string(rber) + " sense " + std::to_string(sense);
+        bool antisymmetric = true;
+        bool rising = true;
+        bool unused = true;
+        for (int n = 0; n < 4; ++n) {
+          if (n <= sense) {
+            antisymmetric = antisymmetric && std::fabs(llr[n] + llr[4 + n]) < 1e-9 * std::max(1.0, std::fabs(llr[n]));
+            rising = rising && llr[n] > 0.0 && (n == 0 || llr[n] > llr[n - 1]);
+          } else {
+            unused = unused && llr[n] == 0.0 && llr[4 + n] == 0.0;
+          }
+        }
+        check(antisymmetric, name + ": antisymmetric");
+        check(rising, name + ": positive and rising with the plane count");
+        check(unused, name + ": unused indices hold 0");
+        if (sense == 0) check(std::fabs(llr[0] - hard) < 1e-9 * hard, name + ": hard LLR is ln((1 - p) / p)");
+      }
+    }
+    check(throws([] { qld::region_llr(0.0, 3); }), "RBER 0 refused");
+
+    // Frequencies of every index under each bit value
+    const double rber = 2e-2;
+    std::array<std::array<long, 8>, 2> counts{};
+    qld::Rng rng(202);
+    for (int bit = 0; bit < 2; ++bit) {
+      const std::vector<uint8_t> word(code.n(), static_cast<uint8_t>(bit));
+      for (int f = 0; f < 60; ++f) {
+        const qld::SenseFrame frame = qld::soft_read(code, word, rber, 3, rng);
+        for (int v = 0; v < code.n(); ++v) {
+          ++counts[bit][frame.planes[0][v] * 4 + frame.planes[1][v] + frame.planes[2][v] + frame.planes[3][v]];
+        }
+      }
+    }
+    const std::array<double, 8> llr = qld::region_llr(rber, 3);
+    for (int index = 0; index < 8; ++index) {
+      const long zero = counts[0][index];
+      const long one = counts[1][index];
+      const bool enough = zero >= 100 && one >= 100;
+      const double measured = enough ? std::log(static_cast<double>(zero) / one) : 0.0;
+      const double tolerance = 4.0 / std::sqrt(static_cast<double>(std::max(zero, 1L))) +
+                               4.0 / std::sqrt(static_cast<double>(std::max(one, 1L)));
+      check(enough && std::fabs(measured - llr[index]) < tolerance,
+            "index " + std::to_string(index) + ": measured LLR " + std::to_string(measured) + " near " +
+                std::to_string(llr[index]));
+    }
   });
 }
 
@@ -634,10 +878,12 @@ void test_project_codes() {
 
 int main() {
   test_hand_decodes();
+  test_stall();
   test_random_decodes();
   test_syndrome();
   test_map_llr();
   test_channel();
+  test_soft_channel();
   test_compile_split();
   test_compile_banks();
   test_tiny_code();
