@@ -1,0 +1,111 @@
+# =============================================================================
+# synth.mk : synthesis, timing and layout in the OpenROAD flow
+# =============================================================================
+
+SYN_HOME   := $(CURDIR)/build/syn
+SYN_CONFIG := $(CURDIR)/syn/config.mk
+SYN_CORES  ?= 4
+SYN_REPORT := python3 syn/report.py --work $(SYN_HOME)
+
+# The flow runs as a make of its own. MAKEFLAGS is cleared so that the options
+# of this make (jobs, variables) do not leak into it.
+syn_flow = MAKEFLAGS= TMPDIR=/tmp nice make -f $(FLOW_HOME)/Makefile \
+           DESIGN_CONFIG=$(SYN_CONFIG) WORK_HOME=$(SYN_HOME) NUM_CORES=$(SYN_CORES) \
+           QLD_BUILD=$(1)
+
+.PHONY: synth synth-layout pnr syn-check
+
+syn-check:
+	@test -n "$(FLOW_HOME)" -a -f "$(FLOW_HOME)/Makefile" || \
+	  { echo "error: FLOW_HOME does not point to the OpenROAD flow" >&2; exit 1; }
+	@command -v python3 > /dev/null || { echo "error: python3 not found" >&2; exit 1; }
+	@command -v $(SLANG) > /dev/null || { echo "error: $(SLANG) not found" >&2; exit 1; }
+
+# -----------------------------------------------------------------------------
+# Timing script
+# -----------------------------------------------------------------------------
+# Run through the flow, so it reads the same libraries, corners and parasitic
+# settings as the flow steps. QLD_STAGE names the database to load.
+define SYN_TIMING_TCL
+source $$::env(SCRIPTS_DIR)/load.tcl
+set stage $$::env(QLD_STAGE)
+if {$$stage eq "synth"} {
+  load_design 1_synth.odb 1_synth.sdc
+} else {
+  load_design 6_final.odb 6_final.sdc
+  set_propagated_clock [all_clocks]
+  read_spef $$::env(RESULTS_DIR)/6_final.spef
+}
+
+set out [open $$::env(REPORTS_DIR)/qld_timing_$$stage.txt w]
+foreach scene {WC BC} {
+  puts $$out "slack $$scene setup [sta::worst_slack -scene $$scene -max]"
+  puts $$out "slack $$scene hold [sta::worst_slack -scene $$scene -min]"
+}
+puts $$out "violations setup [sta::endpoint_violation_count max]"
+puts $$out "violations hold [sta::endpoint_violation_count min]"
+
+if {$$stage ne "synth"} {
+  set routed 0
+  set open_nets 0
+  foreach net [[ord::get_db_block] getNets] {
+    if {[$$net isSpecial] || [$$net getSigType] in {POWER GROUND}} {
+      continue
+    }
+    if {[llength [$$net getITerms]] + [llength [$$net getBTerms]] < 2} {
+      continue
+    }
+    if {[$$net getWire] eq "NULL"} {
+      incr open_nets
+    } else {
+      incr routed
+    }
+  }
+  puts $$out "nets routed $$routed"
+  puts $$out "nets open $$open_nets"
+}
+close $$out
+
+report_checks -scenes WC -path_delay max -sort_by_slack -group_path_count 1000 \
+  -endpoint_path_count 1 -format json > $$::env(REPORTS_DIR)/qld_paths_$$stage.json
+if {$$stage ne "synth"} {
+  report_checks -scenes BC -path_delay min -sort_by_slack -group_path_count 1000 \
+    -endpoint_path_count 1 -format json > $$::env(REPORTS_DIR)/qld_hold_$$stage.json
+}
+endef
+
+$(SYN_HOME):
+	mkdir -p $@
+
+# The file function runs when the recipe is expanded, before any of its
+# commands, so the folder is made by a prerequisite.
+$(SYN_HOME)/timing.tcl: syn/synth.mk | $(SYN_HOME)
+	$(file >$@,$(SYN_TIMING_TCL))
+
+# -----------------------------------------------------------------------------
+# Synthesis and post-synthesis timing
+# -----------------------------------------------------------------------------
+# $(1) build name from dv/builds.mk
+define syn_synth
+	@mkdir -p $(SYN_HOME)/$(1)
+	$(SLANG) -q -f $(RTL_F) --top qld_top $(call build_gflags,$(1)) \
+	  --ast-json $(SYN_HOME)/$(1)/ctxmem.json --ast-json-scope 'qld_top.g_ctx[0].u_ctxmem'
+	$(call syn_flow,$(1)) synth
+	$(call syn_flow,$(1)) run RUN_SCRIPT=$(SYN_HOME)/timing.tcl QLD_STAGE=synth RUN_LOG_NAME_STEM=qld_timing_synth
+	set -o pipefail; $(SYN_REPORT) --build $(1) --stage synth | tee $(SYN_HOME)/$(1)/synth_report.txt
+endef
+
+synth: syn-check $(SYN_HOME)/timing.tcl
+	$(call syn_synth,default)
+
+synth-layout: syn-check $(SYN_HOME)/timing.tcl
+	$(call syn_synth,layout)
+
+# -----------------------------------------------------------------------------
+# Layout through route at the layout size
+# -----------------------------------------------------------------------------
+pnr: syn-check $(SYN_HOME)/timing.tcl
+	$(call syn_synth,layout)
+	$(call syn_flow,layout) finish
+	$(call syn_flow,layout) run RUN_SCRIPT=$(SYN_HOME)/timing.tcl QLD_STAGE=final RUN_LOG_NAME_STEM=qld_timing_final
+	set -o pipefail; $(SYN_REPORT) --build layout --stage final | tee $(SYN_HOME)/layout/pnr_report.txt
