@@ -316,7 +316,7 @@ or more wait states.
    0x002C                           BUCKET_LEVEL  RO      [15:0] whole tokens in the bucket
    0x0030                           STALL_PASSES  RW      [7:0] stall limit in passes, 0 disables (reset 0)
    0x0034                           LOAD_TIMEOUT  RW      [19:0] cycles without a beat while loading (reset 65,536)
-   0x0800                           PERF_CTRL     WO      [0] snapshot, [1] clear (Table 13)
+   0x0800                           PERF_CTRL     RW      [0] snapshot, [1] clear (Table 13), reads 0
    0x0804                           PERF_CYCLES   RO      Cycles
    0x0808                           PERF_ISSUE    RO      Cycles that issued a slot
    0x080C                           PERF_OCC1     RO      Cycles with exactly one context occupied
@@ -431,9 +431,10 @@ Table 13.
    Bit    Field     Effect of writing 1
    =====  ========  ==============================================================
    0      snapshot  Every counter and deficit is copied to its readable register
-   1      clear     PERF_CYCLES, PERF_ISSUE and the occupancy counters return to 0.
-                    The credit counters (PERF_GRANTED, PERF_FORFEIT, PERF_CHARGED)
-                    and the deficits are kept, so credit stays conserved
+   1      clear     PERF_CYCLES, PERF_ISSUE and the occupancy counters return to 0
+                    after the snapshot of the same write is taken. The credit
+                    counters (PERF_GRANTED, PERF_FORFEIT, PERF_CHARGED) and the
+                    deficits are kept, so credit stays conserved
    =====  ========  ==============================================================
 
 8. Scheduling
@@ -462,16 +463,19 @@ the slots charged, plus the credit forfeited, plus the sum of the deficits.
 
 At every pass boundary the next pass is chosen among the contexts that can
 start at once. A latency-class context goes first while the token bucket holds
-at least one pass of slots of its code. Otherwise the context whose queue has
-the largest deficit goes first. The token bucket gains BUCKET_RATE / 256 slots
-every cycle up to BUCKET_DEPTH and loses one slot for every latency-class slot
-issued, down to zero.
+at least one pass of slots of its code, and it then keeps the pipeline for its
+following passes while the bucket still holds a pass of slots at each
+decision. Otherwise the context whose queue has the largest deficit goes first.
+The token bucket gains BUCKET_RATE / 256 slots every cycle up to BUCKET_DEPTH
+and loses one slot for every latency-class slot issued, down to zero. A write
+to BUCKET_DEPTH also fills the bucket to the new depth.
 
 8.3 Chasing
 -----------
 
-A latency-class hard job may start pass 0 while its plane is still loading,
-and a bulk hard job may do so when nothing else can start. A slot issues only
+A latency-class hard job may start pass 0 while its plane is still loading.
+Bulk jobs never chase, because a chased pass shares the one-port channel RAM
+with the loader and ends no earlier than a pass started after the load. A slot issues only
 once its block column has been written, and a bubble issues otherwise. A chased
 pass that issues 32 bubbles in a row is abandoned and run again from its first
 slot once the load is complete, so a paused sense source never holds the

@@ -18,15 +18,19 @@ circulants, one per lane. Table 1 lists the units.
    qld_intake   APB4 registers, descriptor queues, LLR tables, code-slot
                 configuration, code-table access
    qld_sched    Context table, admission, sense requests, pass picks, bank S
-                ownership, termination
-   qld_llrmap   Sense beats to channel LLR words, per-context table copies
-   qld_seq      Code-table RAMs, slot fetch and issue, bank F load strobe
+                ownership, chasing, termination
+   qld_share    Queue deficits, rounds, pick order, token bucket, credit
+                totals and performance counters
+   qld_llrmap   Sense beats to channel LLR words, per-context table copies,
+                load progress
+   qld_seq      Code-table RAMs, slot fetch and issue, chase check, bank F
+                load strobe
    qld_cnu      Banks F, B and S, c2v generation, accumulation, sign writes,
                 row syndromes, pass totals, drain and restore
    qld_perm     Four lanes of inverse and forward rotators
    qld_vnu      Posterior, v2c, hard decisions, split-column hold, flips
    qld_ctxmem   Channel, sign, save and hard-decision RAMs of one context
-   qld_out      Output order, segments and status records
+   qld_out      Output order, segments, latency preemption and status records
    qld_ram_sp   One-port RAM wrapper
    ===========  ==============================================================
 
@@ -75,10 +79,15 @@ different banks (doc/interface.rst, section 7.2).
 seq_ready_o is high when qld_seq is idle or when slot_o carries the last slot of
 a pass. A pass_start_i accepted in that cycle is also the cycle of f_load_o, and
 the first slot of the new pass follows in the next cycle, so two passes can run
-back to back. The pass result of pass p is valid in cycle 12 after its last
-slot. qld_sched raises pass_start_o for the same context in cycle 13 at the
-earliest, so the first slot of the next pass issues in cycle 14 and the
-self-loop turnaround is 14 cycles.
+back to back. A chased pass can stall, so qld_sched does not count slots to find
+the end of a pass. qld_seq drives seq_ready_next_o high in the cycle in which it
+forms the last slot of a pass, or when it is idle, and qld_sched makes its pick
+in that cycle and registers pass_start_o for the next.
+
+The pass result of pass p is valid in cycle 12 after its last slot. qld_sched
+raises pass_start_o for the same context in cycle 13 at the earliest, so the
+first slot of the next pass issues in cycle 14 and the self-loop turnaround is
+14 cycles.
 
 A two-slot column issues its slots in consecutive cycles.
 
@@ -159,27 +168,27 @@ one chunk per cycle toward its head. Table 4 lists every move.
 
 .. table:: Table 4. Bank moves
 
-   ==================  ===========================  =================================
+   ==================  ===========================  ===================================
    Move                Trigger                      Effect
-   ==================  ===========================  =================================
-   F takes S           f_load_o, f_src_o = S         Start of a pass of the context in S
-   F takes B           f_load_o, f_src_o = B         Start of a self-loop
-   S takes B           s_take_b on a first slot      Bank S gets the state of the
+   ==================  ===========================  ===================================
+   F takes S           f_load_o, f_src_o = S        Start of a pass of the context in S
+   F takes B           f_load_o, f_src_o = B        Start of a self-loop
+   S takes B           s_take_b on a first slot     Bank S gets the state of the
                        reaching cycle 9             previous pass before the new
-                                                     slot updates B. A drain starts
+                                                    slot updates B. A drain starts
    Drain               After S takes B              The head chunk is written to the
-                                                     save RAM of the owner at its
-                                                     chunk address and fed back to
-                                                     the tail. drain_done_o after
-                                                     SAVE_CHUNKS chunks
+                                                    save RAM of the owner at its
+                                                    chunk address and fed back to
+                                                    the tail. drain_done_o after
+                                                    SAVE_CHUNKS chunks
    Restore             restore_valid_i              Chunks 0 to SAVE_CHUNKS - 1 are
-                                                     read from the save RAM of the
-                                                     named context and enter at the
-                                                     tail. restore_done_o after the
-                                                     last one
+                                                    read from the save RAM of the
+                                                    named context and enter at the
+                                                    tail. restore_done_o after the
+                                                    last one
    Cancel              s_cancel_i                   Drain and restore stop, and S
-                                                     holds nothing
-   ==================  ===========================  =================================
+                                                    holds nothing
+   ==================  ===========================  ===================================
 
 A restore may start while a drain runs, and then the chain shifts once per cycle
 for both. The drain keeps writing head chunks until every chunk of its owner has
@@ -207,3 +216,186 @@ below keep every move safe.
    state that its save RAM also holds, or is taken into F by this pass.
 4. The end of a job cancels the drain or restore that names it and clears S if
    S names it. A context is freed only when no slot in flight carries its tag.
+
+5. Fair Share
+=============
+
+5.1 Deficits and Rounds
+-----------------------
+
+qld_share keeps a signed 32-bit deficit per queue. A slot on slot_o is charged
+in the next cycle to the queue of its context, and the deficit falls by one in
+the cycle after that. The backlog of every queue is formed from the queue heads
+and the context table and registered. A round is decided from the registered
+backlog and the registered deficits: when some queue is backlogged and no
+backlogged queue has a positive deficit, the credit weight x QUANTUM of every
+backlogged queue is registered, and all deficits take it together in the next
+cycle. The decision sees the deficits before that credit lands, so a round is
+never decided in the cycle that applies the previous one. A queue that leaves
+the backlog forfeits a positive deficit in the cycle after it leaves.
+
+The credit of each queue is kept in a table and recomputed for one queue per
+cycle by one shared multiplier. A change of a weight or of QUANTUM reaches the
+table within NUM_QUEUES + 2 cycles. A positive deficit never exceeds one
+credit, which fits in 24 bits.
+
+5.2 Credit Totals
+-----------------
+
+A round can credit every queue in one cycle, so the granted total takes up to
+NUM_QUEUES terms a cycle, and several queues can forfeit in one cycle. Both
+totals are kept in carry-save form, a sum word and a carry word that are added
+only when a snapshot is taken. Each cycle is then a tree of 3:2 compressors with
+no carry chain. The totals, the charged counts and the deficits all change in
+the same cycle as the event, and every snapshot satisfies the conservation
+identity exactly. qld_share also sums the totals behaviourally in simulation and
+asserts the identity in every cycle (a_credit_conserved).
+
+5.3 Pick Order
+--------------
+
+Picks compare every pair of requesters in the cycle before and register the
+result as an order matrix. A pick is then an AND over the candidates of the
+cycle.
+Table 5 gives the age of each input when a pick is made.
+
+.. table:: Table 5. Inputs of a pick
+
+   ===============================  ====================================================
+   Input                            Age at the pick
+   ===============================  ====================================================
+   Candidates (contexts, heads)     Current cycle for passes, one cycle for admission
+   Deficit                          Three cycles for passes, two for admission,
+                                    saturated to a 16-bit key
+   Token bucket level               Two cycles
+   Last winner (round robin)        One cycle
+   ===============================  ====================================================
+
+A context ranks by its latency class while the bucket holds at least the slot
+count of its code, then by the key of its queue, then in round-robin order after
+the last pass start. Queues rank by key, then in round-robin order after the
+last admission. The stage pick uses the context order.
+
+A latency-class context that ranks first by the bucket keeps the pipeline while
+its pass result is pending. No other pass starts in that time, and the context
+starts its next pass in cycle 13 after its last slot, as a self-loop. Without
+this hold, a pass of another context would start at the boundary and the
+latency job would wait a whole pass for each of its iterations. The pipeline
+idles for the 14-cycle turnaround of each such pass, and the bucket bounds how
+many there are.
+
+5.4 Token Bucket
+----------------
+
+The level is kept in 1/256 slot. Each cycle it gains BUCKET_RATE, is capped at
+BUCKET_DEPTH slots, and loses one slot if a latency-class slot issued in the
+previous cycle, down to zero. The outcomes with and without the debit are formed
+in parallel. BUCKET_LEVEL reads the whole slots of the live level. The level
+resets to zero, and in the cycle after BUCKET_DEPTH changes it is set to the new
+depth, and the bucket starts full once it is programmed. Without this a 4,096-slot
+bucket filling at half a slot per cycle would leave the first latency jobs after
+programming with no tokens for 8,192 cycles.
+
+5.5 Counters
+------------
+
+The counters and their snapshot registers are in qld_share. A PERF_CTRL write
+reaches qld_share one cycle after its APB decode, and the snapshot is taken at
+the end of that cycle, before any later APB access is decoded. A write with both
+bits set snapshots the values before the clear. Clear leaves PERF_GRANTED,
+PERF_FORFEIT, PERF_CHARGED and the deficits alone, because they form the
+conservation identity. The occupancy of section 7.3 of the interface
+specification is kept per context in qld_sched: it is set by the first slot of
+pass 0 on slot_o and cleared by the final decision, and every issued slot falls
+in an occupied cycle. A chase counts from its first slot, and a chase that is
+given up clears the flag.
+
+6. Chasing
+==========
+
+6.1 Load Progress
+-----------------
+
+qld_llrmap counts the plane 0 beats of each context that are written in column
+order and drives the count on load_cols_o. The count returns to zero when the
+context is admitted. A beat out of order does not advance it.
+
+6.2 Issue Check
+---------------
+
+qld_seq issues the slots of a chased pass only when the block column of the slot
+is below the count of its context, and sends a bubble otherwise. Slots 0 and 1
+of each code are held in flops, and later slots pass through a three-entry queue
+filled from the code table, so the check reads registers only. A read of the
+table is made only while the queue has room for it and for the read still
+returning, and the table stays free for APB accesses while a chased pass stalls.
+The two slots of a split column share one column, and the second always follows
+the first in the next cycle.
+
+When the loader write and the decoder read meet on the channel RAM of one
+context, qld_ctxmem gives the read the port and the loader holds its beat for a
+cycle. Every column of a chased load takes one write cycle and one read cycle of
+that port, so a chase that keeps up with its load issues at most one slot every
+two cycles. A chase therefore ends no earlier than a pass started after the
+load, and its gain is the pipeline slot it claims at the boundary.
+
+6.3 Giving Up
+-------------
+
+A chased pass that has sent CHASE_LIMIT (32) bubbles in a row is given up. In
+place of the next bubble, qld_seq issues a closing slot with no valid lane, block
+column 0 and pass_last set, drops the table reads still returning and reports
+abandon_valid_o with the slot. The units behind see an ordinary pass end, and the
+state the partial pass wrote does no harm, as Table 6 shows.
+
+.. table:: Table 6. State written by a pass that is given up
+
+   ======================  =================================================================
+   State                   Why no later pass uses it
+   ======================  =================================================================
+   Bank B                  Rows of pass 0 start at position 0, so the rerun rebuilds every
+                           row. qld_sched marks bank B empty when the void result arrives
+   Sign RAM                Pass 0 reads no sign word, and the rerun writes every sign word
+                           before pass 1 reads it
+   Hard-decision RAM       The rerun writes every column before qld_out reads it
+   Pass result             qld_sched marks the pass void at abandon_valid_i and discards
+                           its result, whatever the syndrome weight
+   Channel RAM             Only read. The closing slot reads column 0, which the chase
+                           required to be written before the pass started
+   ======================  =================================================================
+
+The slots the pass issued, the closing slot included, are charged to its queue.
+More than 12 cycles have passed since the last real slot when the closing slot
+issues, so no other slot of the pass is still in the pipeline.
+
+6.4 Context State
+-----------------
+
+A chased pass starts only for a latency-class hard job of a LOADING context
+whose column 0 is written and which has not given up a chase before. The
+interface specification allows a bulk job to chase when nothing else can start,
+but qld_sched does not use that. A bulk chase runs at half rate, as section 6.2
+shows, and a context that becomes ready meanwhile waits for it. In the
+scheduling scenarios of the z64c3 build, bulk chasing lowered the issue rate
+with one context occupied from above 91% to 86% to 89%, and made the runs about
+2% longer. The context stays
+LOADING while the chase runs, because the loader writes only to LOADING
+contexts. When the load completes during the chase, the
+context moves to DECODING and its pass result is an ordinary decision. When the
+chase is given up, the context moves to READY at the end of its load and runs
+pass 0 again from its first slot, after the void result has arrived. A running
+chase counts as live state for the bank moves of section 4.2, so a pass that
+starts after it sets s_take_b. If the chase is then given up, the take is
+cancelled when it arrives.
+
+7. Output Order
+===============
+
+qld_out sends one packet at a time and picks again at the end of every packet.
+The pick takes a latency-class packet first, then a packet that was put aside,
+then any other, in round-robin order within each group. At the end of each
+16-beat data segment of a bulk packet, qld_out puts the packet aside if a
+latency-class packet is ready. It keeps the column at which the packet resumes
+for each context. A context stays DONE until its status beat has left, and
+output back-pressure therefore holds only the contexts whose packets wait.
+

@@ -58,6 +58,15 @@ module qld_intake
     input  logic                     ctab_rvalid_i,
     input  slot_entry_t              ctab_rdata_i,
 
+    // Scheduling configuration, counters and deficits
+    output sched_cfg_t                                 sched_cfg_o,
+    output logic                                       perf_snapshot_o,
+    output logic                                       perf_clear_o,
+    input  perf_t                                      perf_i,
+    input  logic       [NUM_QUEUES-1:0][   PERF_W-1:0] charged_i,
+    input  logic       [NUM_QUEUES-1:0][DEFICIT_W-1:0] deficit_i,
+    input  logic       [   TOKEN_W-1:0]                tokens_i,
+
     output logic irq_o
 );
 
@@ -84,11 +93,19 @@ module qld_intake
   localparam logic [ARITH_W-1:0] ARITH_MASK = ARITH_W'((1 << ARITH_USE) - 1);
   localparam logic [7:0] WEIGHT_RESET = 8'd1;
 
-  typedef enum logic [3:0] {
+  typedef enum logic [4:0] {
     REG_NONE,
     REG_ID,
     REG_BUILD,
     REG_CTX_BUSY,
+    REG_QUANTUM,
+    REG_BUCKET_RATE,
+    REG_BUCKET_DEPTH,
+    REG_BUCKET_LEVEL,
+    REG_PERF_CTRL,
+    REG_PERF_COUNT,
+    REG_PERF_CHARGED,
+    REG_QUEUE_DEFICIT,
     REG_QUEUE_CFG,
     REG_QUEUE_LEVEL,
     REG_LLR_TABLE,
@@ -138,6 +155,27 @@ module qld_intake
           2'd2:    reg_sel = REG_CTX_BUSY;
           default: reg_sel = REG_NONE;
         endcase
+      end else if (paddr_i[15:4] == 12'h002) begin
+        unique case (paddr_i[3:2])
+          2'd0:    reg_sel = REG_QUANTUM;
+          2'd1:    reg_sel = REG_BUCKET_RATE;
+          2'd2:    reg_sel = REG_BUCKET_DEPTH;
+          default: reg_sel = REG_BUCKET_LEVEL;
+        endcase
+      end else if (paddr_i[15:6] == 10'h020) begin
+        if (reg_queue == '0) begin
+          reg_sel = REG_PERF_CTRL;
+        end else if (32'(reg_queue) <= PERF_REGS) begin
+          reg_sel = REG_PERF_COUNT;
+        end
+      end else if (paddr_i[15:6] == 10'h021) begin
+        if ({1'b0, reg_queue} < QUEUE_LIMIT) begin
+          reg_sel = REG_PERF_CHARGED;
+        end
+      end else if (paddr_i[15:6] == 10'h022) begin
+        if ({1'b0, reg_queue} < QUEUE_LIMIT) begin
+          reg_sel = REG_QUEUE_DEFICIT;
+        end
       end else if (paddr_i[15:6] == 10'h004) begin
         if ({1'b0, reg_queue} < QUEUE_LIMIT) begin
           reg_sel = REG_QUEUE_CFG;
@@ -167,10 +205,12 @@ module qld_intake
   code_cfg_t   [CODE_SLOTS-1:0]              code_cfg_q;
   logic        [LLR_TABLES-1:0][ APB_DW-1:0] llr_q;
   lane_entry_t [     LANES-1:0]              stage_q;
+  sched_cfg_t                                sched_cfg_q;
   logic        [NUM_QUEUES-1:0][LEVEL_W-1:0] level_q;
 
   assign queue_cfg_o = queue_cfg_q;
   assign code_cfg_o  = code_cfg_q;
+  assign sched_cfg_o = sched_cfg_q;
 
   for (genvar t = 0; t < LLR_TABLES; t++) begin : g_llr_out
     assign llr_tables_o[t] = llr_q[t];
@@ -190,7 +230,9 @@ module qld_intake
   always_comb begin
     write_error = (pstrb_i != 4'hF);
     unique case (reg_sel)
-      REG_ID, REG_BUILD, REG_CTX_BUSY, REG_QUEUE_LEVEL: write_error = 1'b1;
+      REG_ID, REG_BUILD, REG_CTX_BUSY, REG_QUEUE_LEVEL, REG_BUCKET_LEVEL, REG_PERF_COUNT,
+      REG_PERF_CHARGED, REG_QUEUE_DEFICIT:
+      write_error = 1'b1;
       REG_LLR_TABLE: if (!llr_sign_ok) write_error = 1'b1;
       REG_CODE_GEOM, REG_CODE_SLOTS, REG_CODE_ARITH, REG_CODE_TABLE: begin
         if (code_enabled) write_error = 1'b1;
@@ -207,15 +249,32 @@ module qld_intake
   logic       [ APB_DW-1:0] read_value;
   queue_cfg_t               sel_queue_cfg;
   logic       [LEVEL_W-1:0] sel_level;
+  logic       [ PERF_W-1:0] sel_charged;
+  logic       [ PERF_W-1:0] sel_deficit;
+  logic       [ PERF_W-1:0] sel_count;
   code_cfg_t                sel_code_cfg;
 
   always_comb begin
     sel_queue_cfg = '0;
     sel_level     = '0;
+    sel_charged   = '0;
+    sel_deficit   = '0;
     for (int q = 0; q < NUM_QUEUES; q++) begin
       if (reg_queue == QUEUE_W'(q)) begin
         sel_queue_cfg = queue_cfg_q[q];
         sel_level     = level_q[q];
+        sel_charged   = charged_i[q];
+        sel_deficit   = deficit_i[q];
+      end
+    end
+  end
+
+  // PERF_CYCLES is word 1 of the counter block
+  always_comb begin
+    sel_count = '0;
+    for (int r = 0; r < PERF_REGS; r++) begin
+      if (reg_queue == QUEUE_W'(r + 1)) begin
+        sel_count = perf_i[r*PERF_W+:PERF_W];
       end
     end
   end
@@ -225,16 +284,23 @@ module qld_intake
   always_comb begin
     read_value = '0;
     unique case (reg_sel)
-      REG_ID:          read_value = ID_VALUE;
-      REG_BUILD:       read_value = BUILD_VALUE;
-      REG_CTX_BUSY:    read_value[NUM_CTX-1:0] = ctx_busy;
+      REG_ID:            read_value = ID_VALUE;
+      REG_BUILD:         read_value = BUILD_VALUE;
+      REG_CTX_BUSY:      read_value[NUM_CTX-1:0] = ctx_busy;
       REG_QUEUE_CFG: begin
         read_value[0]    = sel_queue_cfg.enable;
         read_value[1]    = sel_queue_cfg.latency;
         read_value[15:8] = sel_queue_cfg.weight;
       end
-      REG_QUEUE_LEVEL: read_value[LEVEL_W-1:0] = sel_level;
-      REG_LLR_TABLE:   read_value = llr_q[reg_table];
+      REG_QUEUE_LEVEL:   read_value[LEVEL_W-1:0] = sel_level;
+      REG_QUANTUM:       read_value[QUANTUM_W-1:0] = sched_cfg_q.quantum;
+      REG_BUCKET_RATE:   read_value[TOKEN_W-1:0] = sched_cfg_q.bucket_rate;
+      REG_BUCKET_DEPTH:  read_value[TOKEN_W-1:0] = sched_cfg_q.bucket_depth;
+      REG_BUCKET_LEVEL:  read_value[TOKEN_W-1:0] = tokens_i;
+      REG_PERF_COUNT:    read_value = sel_count;
+      REG_PERF_CHARGED:  read_value = sel_charged;
+      REG_QUEUE_DEFICIT: read_value = sel_deficit;
+      REG_LLR_TABLE:     read_value = llr_q[reg_table];
       REG_CODE_CTRL: begin
         read_value[0] = sel_code_cfg.enable;
         read_value[1] = sel_code_cfg.full_out;
@@ -244,12 +310,12 @@ module qld_intake
         read_value[15:8]      = sel_code_cfg.cols;
         read_value[23:16]     = sel_code_cfg.data_cols;
       end
-      REG_CODE_SLOTS:  read_value[NSLOT_W-1:0] = sel_code_cfg.slots;
+      REG_CODE_SLOTS:    read_value[NSLOT_W-1:0] = sel_code_cfg.slots;
       REG_CODE_ARITH: begin
         read_value[ARITH_W-1:0] = sel_code_cfg.offset;
         read_value[8+:ARITH_W]  = sel_code_cfg.limit;
       end
-      default:         read_value = '0;
+      default:           read_value = '0;
     endcase
   end
 
@@ -376,7 +442,10 @@ module qld_intake
       for (int t = 0; t < LLR_TABLES; t++) begin
         llr_q[t] <= LLR_RESET;
       end
-      code_cfg_q <= '0;
+      code_cfg_q               <= '0;
+      sched_cfg_q.quantum      <= QUANTUM_RESET;
+      sched_cfg_q.bucket_rate  <= '0;
+      sched_cfg_q.bucket_depth <= '0;
     end else if (reg_write) begin
       unique case (reg_sel)
         REG_QUEUE_CFG: begin
@@ -388,7 +457,7 @@ module qld_intake
             end
           end
         end
-        REG_LLR_TABLE:  llr_q[reg_table] <= pwdata_i;
+        REG_LLR_TABLE:    llr_q[reg_table] <= pwdata_i;
         REG_CODE_CTRL: begin
           code_cfg_q[reg_code].enable   <= pwdata_i[0];
           code_cfg_q[reg_code].full_out <= pwdata_i[1];
@@ -398,12 +467,15 @@ module qld_intake
           code_cfg_q[reg_code].cols      <= pwdata_i[15:8];
           code_cfg_q[reg_code].data_cols <= pwdata_i[23:16];
         end
-        REG_CODE_SLOTS: code_cfg_q[reg_code].slots <= pwdata_i[NSLOT_W-1:0];
+        REG_CODE_SLOTS:   code_cfg_q[reg_code].slots <= pwdata_i[NSLOT_W-1:0];
+        REG_QUANTUM:      sched_cfg_q.quantum <= pwdata_i[QUANTUM_W-1:0];
+        REG_BUCKET_RATE:  sched_cfg_q.bucket_rate <= pwdata_i[TOKEN_W-1:0];
+        REG_BUCKET_DEPTH: sched_cfg_q.bucket_depth <= pwdata_i[TOKEN_W-1:0];
         REG_CODE_ARITH: begin
           code_cfg_q[reg_code].offset <= pwdata_i[ARITH_W-1:0] & ARITH_MASK;
           code_cfg_q[reg_code].limit  <= pwdata_i[8+:ARITH_W] & ARITH_MASK;
         end
-        default:        ;
+        default:          ;
       endcase
     end
   end
@@ -478,6 +550,25 @@ module qld_intake
     assign head_desc_o[q]  = fifo_desc_q[q][rd_ptr_q[q]];
     assign head_seq_o[q]   = fifo_seq_q[q][rd_ptr_q[q]];
   end
+
+  // ---------------------------------------------------------------------------
+  // Counter control
+  // ---------------------------------------------------------------------------
+  logic perf_snapshot_q;
+  logic perf_clear_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      perf_snapshot_q <= 1'b0;
+      perf_clear_q    <= 1'b0;
+    end else begin
+      perf_snapshot_q <= reg_write && (reg_sel == REG_PERF_CTRL) && pwdata_i[0];
+      perf_clear_q    <= reg_write && (reg_sel == REG_PERF_CTRL) && pwdata_i[1];
+    end
+  end
+
+  assign perf_snapshot_o = perf_snapshot_q;
+  assign perf_clear_o    = perf_clear_q;
 
   assign irq_o = 1'b0;
 

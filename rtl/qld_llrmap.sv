@@ -41,6 +41,9 @@ module qld_llrmap
     output logic [    Z-1:0][LLR_W-1:0] chan_wr_data_o,
     input  logic                        chan_wr_ready_i,
 
+    // Load progress, in plane 0 block columns written per context
+    output logic [NUM_CTX-1:0][COL_W-1:0] load_cols_o,
+
     // Load completion
     output logic load_done_o,
     output tag_t load_done_tag_o
@@ -205,6 +208,29 @@ module qld_llrmap
   assign chan_wr_tag_o   = wr_user_q.tag;
   assign chan_wr_addr_o  = wr_user_q.beat;
   assign chan_wr_data_o  = wr_data_q;
+
+  // ---------------------------------------------------------------------------
+  // Load progress
+  // ---------------------------------------------------------------------------
+  // Plane 0 beats arrive in column order, so a count of the columns written
+  // in order tells a chased pass which columns it may read. A beat out of
+  // order does not advance it.
+  logic [NUM_CTX-1:0][COL_W-1:0] cols_q;
+
+  for (genvar ctx = 0; ctx < NUM_CTX; ctx++) begin : g_progress
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        cols_q[ctx] <= '0;
+      end else if (admit_valid_i && admit_ctx_i == CTX_W'(ctx)) begin
+        cols_q[ctx] <= '0;
+      end else if (wr_write && !wr_stall && wr_user_q.tag.ctx == CTX_W'(ctx)
+                   && wr_user_q.beat == cols_q[ctx]) begin
+        cols_q[ctx] <= cols_q[ctx] + 1'b1;
+      end
+    end
+  end
+
+  assign load_cols_o = cols_q;
 
   // ---------------------------------------------------------------------------
   // Load completion

@@ -134,19 +134,39 @@ module qld_out
   // ---------------------------------------------------------------------------
   // Packet pick
   // ---------------------------------------------------------------------------
-  out_state_e               state_q;
-  logic       [ PICK_W-1:0] last_q;
-  logic       [NUM_CTX-1:0] avail;
-  logic       [NUM_CTX-1:0] avail_latency;
-  pick_t                    pick;
-  logic       [  CTX_W-1:0] pick_ctx;
-  ctx_info_t                pick_info;
-  logic       [  COL_W-1:0] pick_beats;
+  // A pick is made at every segment boundary where a latency-class packet
+  // waits and the running one is bulk, and at every packet end. Latency
+  // packets go first, then packets already started, so a packet put aside
+  // for a latency one resumes next.
+  out_state_e                          state_q;
+  logic       [ PICK_W-1:0]            last_q;
+  logic       [NUM_CTX-1:0]            avail;
+  logic       [NUM_CTX-1:0]            avail_latency;
+  logic       [NUM_CTX-1:0]            avail_started;
+  logic       [NUM_CTX-1:0]            pick_cand;
+  pick_t                               pick;
+  logic       [  CTX_W-1:0]            pick_ctx;
+  ctx_info_t                           pick_info;
+  logic       [  COL_W-1:0]            pick_beats;
+  logic       [NUM_CTX-1:0]            started_q;
+  logic       [NUM_CTX-1:0][COL_W-1:0] resume_col_q;
 
   assign avail         = eligible_q & ~released_q & is_done;
   assign avail_latency = avail & latency;
-  assign pick          = round_robin(PICK_N'((|avail_latency) ? avail_latency : avail), last_q);
-  assign pick_ctx      = CTX_W'(pick.index);
+  assign avail_started = avail & started_q;
+
+  always_comb begin
+    if (avail_latency != '0) begin
+      pick_cand = avail_latency;
+    end else if (avail_started != '0) begin
+      pick_cand = avail_started;
+    end else begin
+      pick_cand = avail;
+    end
+  end
+
+  assign pick     = round_robin(PICK_N'(pick_cand), last_q);
+  assign pick_ctx = CTX_W'(pick.index);
 
   // The picked context is registered first and its record read a cycle later
   logic [CTX_W-1:0] cur_ctx_q;
@@ -177,6 +197,11 @@ module qld_out
   status_t                    cur_status_q;
   logic      [     COL_W-1:0] beats_q;
   logic      [     COL_W-1:0] col_q;
+  logic                       cur_latency_q;
+  logic      [     COL_W-1:0] resume_col;
+  logic                       resumed;
+  logic                       seg_end;
+  logic                       preempt;
   logic                       issue_ok;
   logic                       issue_data;
   logic                       issue_status;
@@ -198,18 +223,32 @@ module qld_out
   assign issue_data   = (state_q == OUT_DATA) && issue_ok;
   assign issue_status = (state_q == OUT_STATUS) && issue_ok;
   assign status_sent  = out_valid_q && m_axis_tready_i && out_user_q.status;
+  assign seg_end      = (col_q[3:0] == 4'hF) && (col_q != beats_q - 1'b1);
+  assign preempt      = !cur_latency_q && (avail_latency != '0);
+
+  always_comb begin
+    resume_col = '0;
+    resumed    = 1'b0;
+    for (int c = 0; c < NUM_CTX; c++) begin
+      if (cur_ctx_q == CTX_W'(c) && started_q[c]) begin
+        resume_col = resume_col_q[c];
+        resumed    = 1'b1;
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q      <= OUT_IDLE;
-      last_q       <= '0;
-      cur_ctx_q    <= '0;
-      cur_tag_q    <= '0;
-      cur_job_q    <= '0;
-      cur_queue_q  <= '0;
-      cur_status_q <= '0;
-      beats_q      <= '0;
-      col_q        <= '0;
+      state_q       <= OUT_IDLE;
+      last_q        <= '0;
+      cur_ctx_q     <= '0;
+      cur_tag_q     <= '0;
+      cur_job_q     <= '0;
+      cur_queue_q   <= '0;
+      cur_status_q  <= '0;
+      cur_latency_q <= 1'b0;
+      beats_q       <= '0;
+      col_q         <= '0;
     end else begin
       unique case (state_q)
         OUT_IDLE: begin
@@ -221,6 +260,7 @@ module qld_out
         end
         OUT_LOAD: begin
           state_q                 <= (pick_beats != '0) ? OUT_DATA : OUT_STATUS;
+          cur_latency_q           <= pick_info.latency;
           cur_tag_q               <= pick_info.tag;
           cur_job_q               <= pick_info.job;
           cur_queue_q             <= pick_info.queue;
@@ -233,13 +273,15 @@ module qld_out
           cur_status_q.queue      <= pick_info.queue;
           cur_status_q.job        <= pick_info.job;
           beats_q                 <= pick_beats;
-          col_q                   <= '0;
+          col_q                   <= resume_col;
         end
         OUT_DATA: begin
           if (issue_data) begin
             col_q <= col_q + 1'b1;
             if (col_q == beats_q - 1'b1) begin
               state_q <= OUT_STATUS;
+            end else if (seg_end && preempt) begin
+              state_q <= OUT_IDLE;
             end
           end
         end
@@ -364,6 +406,22 @@ module qld_out
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      started_q    <= '0;
+      resume_col_q <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CTX; c++) begin
+        if (!is_done[c]) begin
+          started_q[c] <= 1'b0;
+        end else if (issue_data && seg_end && preempt && cur_ctx_q == CTX_W'(c)) begin
+          started_q[c]    <= 1'b1;
+          resume_col_q[c] <= col_q + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
       release_valid_q <= 1'b0;
       release_ctx_q   <= '0;
       released_q      <= '0;
@@ -421,7 +479,10 @@ module qld_out
   `QLD_ASSERT(a_status_last, m_axis_tvalid_o && m_axis_tuser_o.status |-> m_axis_tlast_o)
   `QLD_ASSERT_KNOWN(a_tvalid_known, m_axis_tvalid_o)
   `QLD_ASSERT_KNOWN(a_release_known, release_valid_o)
+  `QLD_ASSERT(a_preempt_bulk, issue_data && seg_end && preempt |-> !cur_latency_q)
+  `QLD_ASSERT(a_resume_data, state_q == OUT_LOAD && resumed |-> resume_col < pick_beats)
   `QLD_COVER(c_backpressure, m_axis_tvalid_o && !m_axis_tready_i)
+  `QLD_COVER(c_preempt, issue_data && seg_end && preempt)
   `QLD_COVER(c_skid_full, skid_count_q == SKID_CNT_W'(SKID))
 
 endmodule

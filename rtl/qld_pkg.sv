@@ -7,59 +7,77 @@ package qld_pkg;
   // ---------------------------------------------------------------------------
   // Fixed limits
   // ---------------------------------------------------------------------------
-  localparam int unsigned LANES          = 4;
-  localparam int unsigned MAX_COLS       = 160;
-  localparam int unsigned MAX_SLOTS      = 256;
-  localparam int unsigned MAX_LANE_CIRC  = 176;
+  localparam int unsigned LANES = 4;
+  localparam int unsigned MAX_COLS = 160;
+  localparam int unsigned MAX_SLOTS = 256;
+  localparam int unsigned MAX_LANE_CIRC = 176;
   localparam int unsigned SIGN_BANK_DEPTH = MAX_LANE_CIRC / 2;
   localparam int unsigned MAX_ROW_WEIGHT = 64;
-  localparam int unsigned MAX_CTX        = 8;
-  localparam int unsigned MAX_QUEUES     = 16;
-  localparam int unsigned QUEUE_DEPTH    = 8;
-  localparam int unsigned CODE_SLOTS     = 2;
-  localparam int unsigned LLR_TABLES     = 8;
-  localparam int unsigned LLR_ENTRIES    = 8;
-  localparam int unsigned LLR_W          = 4;
-  localparam int unsigned AXIS_W         = 256;
-  localparam int unsigned SEG_BEATS      = 16;
-  localparam int unsigned SAVE_W         = 1024;
-  localparam int unsigned MAX_PLANES     = 4;
+  localparam int unsigned MAX_CTX = 8;
+  localparam int unsigned MAX_QUEUES = 16;
+  localparam int unsigned QUEUE_DEPTH = 8;
+  localparam int unsigned CODE_SLOTS = 2;
+  localparam int unsigned LLR_TABLES = 8;
+  localparam int unsigned LLR_ENTRIES = 8;
+  localparam int unsigned LLR_W = 4;
+  localparam int unsigned AXIS_W = 256;
+  localparam int unsigned SEG_BEATS = 16;
+  localparam int unsigned SAVE_W = 1024;
+  localparam int unsigned MAX_PLANES = 4;
 
   // ---------------------------------------------------------------------------
   // Field widths
   // ---------------------------------------------------------------------------
-  localparam int unsigned ROW_W    = 5;
-  localparam int unsigned COL_W    = 8;
-  localparam int unsigned SHIFT_W  = 8;
-  localparam int unsigned POS_W    = 6;
-  localparam int unsigned SADDR_W  = 8;
-  localparam int unsigned SLOT_W   = 8;
-  localparam int unsigned NSLOT_W  = 9;
-  localparam int unsigned CTX_W    = 3;
-  localparam int unsigned GEN_W    = 4;
-  localparam int unsigned QUEUE_W  = 4;
-  localparam int unsigned JOB_W    = 16;
-  localparam int unsigned ITER_W   = 8;
-  localparam int unsigned SEQ_W    = 8;
-  localparam int unsigned COUNT_W  = 16;
-  localparam int unsigned TBL_W    = 3;
-  localparam int unsigned SENSE_W  = 3;
-  localparam int unsigned PLANE_W  = 2;
-  localparam int unsigned ARITH_W  = 5;
-  localparam int unsigned APB_AW   = 16;
-  localparam int unsigned APB_DW   = 32;
+  localparam int unsigned ROW_W = 5;
+  localparam int unsigned COL_W = 8;
+  localparam int unsigned SHIFT_W = 8;
+  localparam int unsigned POS_W = 6;
+  localparam int unsigned SADDR_W = 8;
+  localparam int unsigned SLOT_W = 8;
+  localparam int unsigned NSLOT_W = 9;
+  localparam int unsigned CTX_W = 3;
+  localparam int unsigned GEN_W = 4;
+  localparam int unsigned QUEUE_W = 4;
+  localparam int unsigned JOB_W = 16;
+  localparam int unsigned ITER_W = 8;
+  localparam int unsigned SEQ_W = 8;
+  localparam int unsigned COUNT_W = 16;
+  localparam int unsigned TBL_W = 3;
+  localparam int unsigned SENSE_W = 3;
+  localparam int unsigned PLANE_W = 2;
+  localparam int unsigned ARITH_W = 5;
+  localparam int unsigned APB_AW = 16;
+  localparam int unsigned APB_DW = 32;
+
+  // ---------------------------------------------------------------------------
+  // Fair share, token bucket and performance counters
+  // ---------------------------------------------------------------------------
+  localparam int unsigned PERF_W = 32;
+  localparam int unsigned DEFICIT_W = 32;
+  localparam int unsigned KEY_W = 16;
+  localparam int unsigned WEIGHT_W = 8;
+  localparam int unsigned QUANTUM_W = 16;
+  localparam int unsigned CREDIT_W = WEIGHT_W + QUANTUM_W;
+  localparam int unsigned TOKEN_W = 16;
+  localparam int unsigned TOKEN_FRAC = 8;
+  localparam int unsigned PERF_REGS = 8;
+
+  localparam logic [QUANTUM_W-1:0] QUANTUM_RESET = 16'd64;
+
+  // A chased pass that issues this many bubbles in a row is abandoned
+  localparam int unsigned CHASE_LIMIT = 32;
 
   // ---------------------------------------------------------------------------
   // Pipeline timing, in cycles after a slot issues
   // ---------------------------------------------------------------------------
-  localparam int unsigned ST_READ   = 1;
-  localparam int unsigned ST_C2V    = 2;
-  localparam int unsigned ST_INV    = 4;
-  localparam int unsigned ST_V2C    = 7;
-  localparam int unsigned ST_FLIPS  = 8;
-  localparam int unsigned ST_ACC    = 9;
+  localparam int unsigned ST_READ = 1;
+  localparam int unsigned ST_C2V = 2;
+  localparam int unsigned ST_INV = 4;
+  localparam int unsigned ST_V2C = 7;
+  localparam int unsigned ST_FLIPS = 8;
+  localparam int unsigned ST_ACC = 9;
   localparam int unsigned ST_RESULT = 12;
-  localparam int unsigned PERM_LAT  = 2;
+  localparam int unsigned PERM_LAT = 2;
 
   // Sign words are written at the accumulate stage. The code compiler uses
   // this distance to keep a read and a write of one lane in different banks.
@@ -151,10 +169,16 @@ package qld_pkg;
   } lane_entry_t;
 
   typedef struct packed {
-    logic                         split_first;
-    logic [COL_W-1:0]             col;
-    lane_entry_t [LANES-1:0]      lane;
+    logic                    split_first;
+    logic [COL_W-1:0]        col;
+    lane_entry_t [LANES-1:0] lane;
   } slot_entry_t;
+
+  typedef struct packed {
+    logic [TOKEN_W-1:0]   bucket_depth;
+    logic [TOKEN_W-1:0]   bucket_rate;
+    logic [QUANTUM_W-1:0] quantum;
+  } sched_cfg_t;
 
   // ---------------------------------------------------------------------------
   // Pipeline slot and pass control
@@ -174,6 +198,7 @@ package qld_pkg;
   } slot_meta_t;
 
   typedef struct packed {
+    logic              chase;
     tag_t              tag;
     logic              code;
     logic [ITER_W-1:0] pass;
@@ -243,6 +268,18 @@ package qld_pkg;
     logic [QUEUE_W-1:0] queue;
     logic [JOB_W-1:0]   job;
   } status_t;
+
+  // Counters in register order, PERF_CYCLES first
+  typedef struct packed {
+    logic [PERF_W-1:0] forfeit;
+    logic [PERF_W-1:0] granted;
+    logic [PERF_W-1:0] occ2_issue;
+    logic [PERF_W-1:0] occ2;
+    logic [PERF_W-1:0] occ1_issue;
+    logic [PERF_W-1:0] occ1;
+    logic [PERF_W-1:0] issue;
+    logic [PERF_W-1:0] cycles;
+  } perf_t;
 
   // ---------------------------------------------------------------------------
   // Derived sizes

@@ -20,6 +20,7 @@ module qld_sched
     output logic       [NUM_QUEUES-1:0]            head_pop_o,
     input  queue_cfg_t [NUM_QUEUES-1:0]            queue_cfg_i,
     input  code_cfg_t  [CODE_SLOTS-1:0]            code_cfg_i,
+    input  sched_cfg_t                             sched_cfg_i,
 
     // Context table
     output ctx_info_t [NUM_CTX-1:0] ctx_info_o,
@@ -34,14 +35,22 @@ module qld_sched
     input  logic       sreq_ready_i,
     output sense_req_t sreq_o,
 
-    // Load completion
-    input logic load_done_i,
-    input tag_t load_done_tag_i,
+    // Load progress and completion
+    input logic [NUM_CTX-1:0][COL_W-1:0] load_cols_i,
+    input logic                          load_done_i,
+    input tag_t                          load_done_tag_i,
 
     // Passes
     output logic         pass_start_o,
     output pass_cmd_t    pass_cmd_o,
     input  logic         seq_ready_i,
+    input  logic         seq_ready_next_i,
+    // Only the valid, tag, pass and first-slot fields of the issued slot are used
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  slot_meta_t   slot_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic         abandon_valid_i,
+    input  tag_t         abandon_tag_i,
     input  logic         pass_result_valid_i,
     input  pass_result_t pass_result_i,
 
@@ -56,56 +65,43 @@ module qld_sched
 
     // Output release
     input logic             release_valid_i,
-    input logic [CTX_W-1:0] release_ctx_i
+    input logic [CTX_W-1:0] release_ctx_i,
+
+    // Counters, deficits and tokens
+    input  logic                                  perf_snapshot_i,
+    input  logic                                  perf_clear_i,
+    output perf_t                                 perf_o,
+    output logic  [NUM_QUEUES-1:0][   PERF_W-1:0] charged_o,
+    output logic  [NUM_QUEUES-1:0][DEFICIT_W-1:0] deficit_o,
+    output logic  [   TOKEN_W-1:0]                tokens_o
 );
 
   // ---------------------------------------------------------------------------
   // Constants and helpers
   // ---------------------------------------------------------------------------
-  localparam int unsigned PICK_N = 16;
-  localparam int unsigned PICK_W = 4;
-  localparam int unsigned PICK_GROUPS = PICK_N / 4;
   localparam int unsigned RESERVED = NUM_CTX - 1;
-  localparam int unsigned REMAIN_W = NSLOT_W;
 
   typedef struct packed {
-    logic              found;
-    logic [PICK_W-1:0] index;
-  } pick_t;
+    logic             found;
+    logic [CTX_W-1:0] index;
+  } ctx_pick_t;
 
-  // Lowest set bit, found per group of four and then across the groups
-  function automatic pick_t first_set(input logic [PICK_N-1:0] cand);
-    pick_t                        pick;
-    logic  [PICK_GROUPS-1:0]      any;
-    logic  [PICK_GROUPS-1:0][1:0] low;
-    for (int g = 0; g < PICK_GROUPS; g++) begin
-      any[g] = |cand[4*g+:4];
-      if (cand[4*g]) begin
-        low[g] = 2'd0;
-      end else if (cand[4*g+1]) begin
-        low[g] = 2'd1;
-      end else if (cand[4*g+2]) begin
-        low[g] = 2'd2;
-      end else begin
-        low[g] = 2'd3;
-      end
-    end
+  typedef struct packed {
+    logic               found;
+    logic [QUEUE_W-1:0] index;
+  } queue_pick_t;
+
+  // Lowest free context
+  function automatic ctx_pick_t first_free(input logic [NUM_CTX-1:0] free);
+    ctx_pick_t pick;
     pick = '0;
-    for (int g = PICK_GROUPS - 1; g >= 0; g--) begin
-      if (any[g]) begin
+    for (int c = NUM_CTX - 1; c >= 0; c--) begin
+      if (free[c]) begin
         pick.found = 1'b1;
-        pick.index = {(PICK_W - 2)'(g), low[g]};
+        pick.index = CTX_W'(c);
       end
     end
     return pick;
-  endfunction
-
-  // Round robin: the first candidate above last, else the first one
-  function automatic pick_t round_robin(input logic [PICK_N-1:0] cand,
-                                        input logic [PICK_W-1:0] last);
-    logic [PICK_N-1:0] upper;
-    upper = cand & ~((PICK_N'(2) << last) - 1'b1);
-    return (upper != '0) ? first_set(upper) : first_set(cand);
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -119,6 +115,16 @@ module qld_sched
   logic      [NUM_CTX-1:0] saved_d;
   logic      [NUM_CTX-1:0] release_pend_q;
   logic      [NUM_CTX-1:0] release_pend_d;
+
+  // Chasing: a chased pass runs, a chase was given up, a result is void
+  logic      [NUM_CTX-1:0] chase_q;
+  logic      [NUM_CTX-1:0] chase_d;
+  logic      [NUM_CTX-1:0] gave_up_q;
+  logic      [NUM_CTX-1:0] gave_up_d;
+  logic      [NUM_CTX-1:0] discard_q;
+  logic      [NUM_CTX-1:0] discard_d;
+  logic      [NUM_CTX-1:0] occupied_q;
+  logic      [NUM_CTX-1:0] occupied_d;
 
   // Bank B owner: the context of the newest started pass
   logic                    b_valid_q;
@@ -157,28 +163,40 @@ module qld_sched
   // Context decode
   // ---------------------------------------------------------------------------
   logic [NUM_CTX-1:0] is_free;
+  logic [NUM_CTX-1:0] is_loading;
   logic [NUM_CTX-1:0] is_ready;
   logic [NUM_CTX-1:0] is_decoding;
   logic [NUM_CTX-1:0] is_done;
+  logic [NUM_CTX-1:0] alive;
   logic [NUM_CTX-1:0] at_cap_q;
   logic [NUM_CTX-1:0] result_hit;
+  logic [NUM_CTX-1:0] discard_hit;
+  logic [NUM_CTX-1:0] decide_hit;
   logic [NUM_CTX-1:0] cont_now;
   logic [NUM_CTX-1:0] end_now;
+  logic [NUM_CTX-1:0] abandon_hit;
   logic [NUM_CTX-1:0] release_hit;
   logic [NUM_CTX-1:0] load_hit;
   logic               syn_zero;
 
   assign syn_zero = (pass_result_i.syn_weight == '0);
 
+  // A chased pass keeps its context LOADING, so a running chase counts as
+  // live state for the bank moves until it is abandoned
   for (genvar c = 0; c < NUM_CTX; c++) begin : g_decode
     assign is_free[c] = (ctx_q[c].state == CTX_FREE);
+    assign is_loading[c] = (ctx_q[c].state == CTX_LOADING);
     assign is_ready[c] = (ctx_q[c].state == CTX_READY);
     assign is_decoding[c] = (ctx_q[c].state == CTX_DECODING);
     assign is_done[c] = (ctx_q[c].state == CTX_DONE);
+    assign alive[c] = is_decoding[c] || chase_q[c];
     assign result_hit[c]  = pass_result_valid_i && (pass_result_i.tag == ctx_q[c].tag)
-                            && is_decoding[c] && inflight_q[c];
-    assign cont_now[c] = result_hit[c] && !syn_zero && !at_cap_q[c];
-    assign end_now[c] = result_hit[c] && (syn_zero || at_cap_q[c]);
+                            && inflight_q[c];
+    assign discard_hit[c] = result_hit[c] && discard_q[c];
+    assign decide_hit[c] = result_hit[c] && !discard_q[c];
+    assign cont_now[c] = decide_hit[c] && !syn_zero && !at_cap_q[c];
+    assign end_now[c] = decide_hit[c] && (syn_zero || at_cap_q[c]);
+    assign abandon_hit[c] = abandon_valid_i && (abandon_tag_i == ctx_q[c].tag) && chase_q[c];
     assign release_hit[c] = release_valid_i && (release_ctx_i == CTX_W'(c));
     assign load_hit[c]    = load_done_i && (load_done_tag_i == ctx_q[c].tag)
                             && (ctx_q[c].state == CTX_LOADING);
@@ -194,10 +212,10 @@ module qld_sched
     take_alive    = 1'b0;
     drain_decided = 1'b0;
     for (int c = 0; c < NUM_CTX; c++) begin
-      if (b_tag_q == ctx_q[c].tag && is_decoding[c]) begin
+      if (b_tag_q == ctx_q[c].tag && alive[c]) begin
         b_alive = b_valid_q;
       end
-      if (take_tag_q == ctx_q[c].tag && is_decoding[c]) begin
+      if (take_tag_q == ctx_q[c].tag && alive[c]) begin
         take_alive = 1'b1;
       end
       if (drain_tag_q.ctx == CTX_W'(c)) begin
@@ -207,33 +225,130 @@ module qld_sched
   end
 
   // ---------------------------------------------------------------------------
+  // Fair share and pick order
+  // ---------------------------------------------------------------------------
+  // A context is occupied from the first slot of its first pass to its
+  // final decision. A chased pass that is given up does not count.
+  logic [   NUM_CTX-1:0]                 first_slot;
+  logic [   NUM_CTX-1:0]                 occupied_now;
+  logic [   NUM_CTX-1:0][   NUM_CTX-1:0] ctx_ahead;
+  logic [NUM_QUEUES-1:0][NUM_QUEUES-1:0] queue_ahead;
+  logic [   NUM_CTX-1:0]                 urgent;
+  logic [     CTX_W-1:0]                 pass_last_q;
+  logic [   QUEUE_W-1:0]                 adm_last_q;
+
+  for (genvar c = 0; c < NUM_CTX; c++) begin : g_occupied
+    assign first_slot[c] = slot_i.valid && slot_i.pass_first && (slot_i.pass == '0)
+                           && (slot_i.tag == ctx_q[c].tag);
+  end
+
+  assign occupied_now = occupied_q | first_slot;
+
+  qld_share #(
+      .NUM_CTX   (NUM_CTX),
+      .NUM_QUEUES(NUM_QUEUES)
+  ) u_share (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .queue_cfg_i    (queue_cfg_i),
+      .code_cfg_i     (code_cfg_i),
+      .sched_cfg_i    (sched_cfg_i),
+      .ctx_info_i     (ctx_q),
+      .head_valid_i   (head_valid_i),
+      .slot_i         (slot_i),
+      .occupied_i     (occupied_now),
+      .pass_last_i    (pass_last_q),
+      .adm_last_i     (adm_last_q),
+      .ctx_ahead_o    (ctx_ahead),
+      .queue_ahead_o  (queue_ahead),
+      .ctx_urgent_o   (urgent),
+      .tokens_o       (tokens_o),
+      .perf_snapshot_i(perf_snapshot_i),
+      .perf_clear_i   (perf_clear_i),
+      .perf_o         (perf_o),
+      .charged_o      (charged_o),
+      .deficit_o      (deficit_o)
+  );
+
+  // The winner is the candidate that no other candidate is ahead of
+  function automatic logic [NUM_CTX-1:0] ctx_wins(input logic [NUM_CTX-1:0] cand);
+    logic [NUM_CTX-1:0] win;
+    for (int i = 0; i < NUM_CTX; i++) begin
+      win[i] = cand[i];
+      for (int j = 0; j < NUM_CTX; j++) begin
+        if (j != i && cand[j] && !ctx_ahead[i][j]) begin
+          win[i] = 1'b0;
+        end
+      end
+    end
+    return win;
+  endfunction
+
+  function automatic logic [NUM_QUEUES-1:0] queue_wins(input logic [NUM_QUEUES-1:0] cand);
+    logic [NUM_QUEUES-1:0] win;
+    for (int i = 0; i < NUM_QUEUES; i++) begin
+      win[i] = cand[i];
+      for (int j = 0; j < NUM_QUEUES; j++) begin
+        if (j != i && cand[j] && !queue_ahead[i][j]) begin
+          win[i] = 1'b0;
+        end
+      end
+    end
+    return win;
+  endfunction
+
+  function automatic ctx_pick_t ctx_encode(input logic [NUM_CTX-1:0] win);
+    ctx_pick_t pick;
+    pick = '0;
+    for (int i = 0; i < NUM_CTX; i++) begin
+      if (win[i]) begin
+        pick.found = 1'b1;
+        pick.index = pick.index | CTX_W'(i);
+      end
+    end
+    return pick;
+  endfunction
+
+  function automatic queue_pick_t queue_encode(input logic [NUM_QUEUES-1:0] win);
+    queue_pick_t pick;
+    pick = '0;
+    for (int i = 0; i < NUM_QUEUES; i++) begin
+      if (win[i]) begin
+        pick.found = 1'b1;
+        pick.index = pick.index | QUEUE_W'(i);
+      end
+    end
+    return pick;
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // Admission pick
   // ---------------------------------------------------------------------------
   // Queue heads and free contexts are judged one cycle ahead of the pick.
   // Those registers lag the popped head and the new context state by one
   // cycle after an admission, so picks pause for that cycle too.
-  logic  [NUM_QUEUES-1:0] queue_ok;
-  logic  [NUM_QUEUES-1:0] queue_latency;
-  logic  [NUM_QUEUES-1:0] latency_ready;
-  logic                   bulk_waiting;
-  logic                   latency_room;
-  logic  [   NUM_CTX-1:0] shared_free;
-  pick_t                  shared_pick;
-  logic  [NUM_QUEUES-1:0] admit_cand;
-  pick_t                  queue_pick;
-  logic                   admit_go;
+  logic        [NUM_QUEUES-1:0] queue_ok;
+  logic        [NUM_QUEUES-1:0] queue_latency;
+  logic        [NUM_QUEUES-1:0] latency_ready;
+  logic                         bulk_waiting;
+  logic                         latency_room;
+  logic        [   NUM_CTX-1:0] shared_free;
+  ctx_pick_t                    shared_pick;
+  logic        [NUM_QUEUES-1:0] admit_cand;
+  logic        [NUM_QUEUES-1:0] admit_win;
+  queue_pick_t                  queue_pick;
+  logic                         admit_go;
 
-  logic  [NUM_QUEUES-1:0] ready_latency_q;
-  logic  [NUM_QUEUES-1:0] ready_bulk_q;
-  logic                   any_latency_q;
-  logic  [     CTX_W-1:0] latency_ctx_q;
-  logic  [     CTX_W-1:0] bulk_ctx_q;
-  logic                   adm_pend_q;
-  logic                   adm_hold_q;
-  logic                   adm_latency_q;
-  logic  [   QUEUE_W-1:0] adm_queue_q;
-  logic  [     CTX_W-1:0] adm_ctx_q;
-  logic  [    PICK_W-1:0] adm_last_q;
+  logic        [NUM_QUEUES-1:0] ready_latency_q;
+  logic        [NUM_QUEUES-1:0] ready_bulk_q;
+  logic                         any_latency_q;
+  logic        [     CTX_W-1:0] latency_ctx_q;
+  logic        [     CTX_W-1:0] bulk_ctx_q;
+  logic                         adm_pend_q;
+  logic                         adm_hold_q;
+  logic                         adm_latency_q;
+  logic        [   QUEUE_W-1:0] adm_queue_q;
+  logic        [     CTX_W-1:0] adm_ctx_q;
 
   for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_queue_ok
     assign queue_ok[q] = head_valid_i[q] && queue_cfg_i[q].enable
@@ -252,7 +367,7 @@ module qld_sched
   assign bulk_waiting  = |(queue_ok & ~queue_latency);
   assign latency_room  = is_free[RESERVED] || (!bulk_waiting && (|shared_free));
   assign latency_ready = queue_ok & queue_latency & {NUM_QUEUES{latency_room}};
-  assign shared_pick   = first_set(PICK_N'(shared_free));
+  assign shared_pick   = first_free(shared_free);
 
   // Latency jobs take the reserved context first, so shared ones stay for bulk
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -266,13 +381,14 @@ module qld_sched
       ready_latency_q <= latency_ready;
       ready_bulk_q    <= queue_ok & ~queue_latency & {NUM_QUEUES{|shared_free}};
       any_latency_q   <= |latency_ready;
-      latency_ctx_q   <= is_free[RESERVED] ? CTX_W'(RESERVED) : CTX_W'(shared_pick.index);
-      bulk_ctx_q      <= CTX_W'(shared_pick.index);
+      latency_ctx_q   <= is_free[RESERVED] ? CTX_W'(RESERVED) : shared_pick.index;
+      bulk_ctx_q      <= shared_pick.index;
     end
   end
 
   assign admit_cand = any_latency_q ? ready_latency_q : ready_bulk_q;
-  assign queue_pick = round_robin(PICK_N'(admit_cand), adm_last_q);
+  assign admit_win = queue_wins(admit_cand);
+  assign queue_pick = queue_encode(admit_win);
   assign admit_go   = !adm_pend_q && !adm_hold_q && (!sreq_valid_o || sreq_ready_i)
                       && queue_pick.found;
 
@@ -289,7 +405,7 @@ module qld_sched
       adm_hold_q <= adm_pend_q;
       if (admit_go) begin
         adm_latency_q <= any_latency_q;
-        adm_queue_q   <= QUEUE_W'(queue_pick.index);
+        adm_queue_q   <= queue_pick.index;
         adm_ctx_q     <= any_latency_q ? latency_ctx_q : bulk_ctx_q;
         adm_last_q    <= queue_pick.index;
       end
@@ -364,11 +480,19 @@ module qld_sched
   // A pass may start from F = B (same context again), F = S (the clean copy
   // in S is this context's newest state) or with no F (pass 0). A pass that
   // leaves live state in B behind makes S take it at cycle 9 of its first
-  // slot, so S must then be idle with nothing pending.
+  // slot, so S must then be idle with nothing pending. A latency-class hard
+  // job still loading may chase its load once its first column is written.
+  // Bulk jobs do not chase: with a one-port channel RAM a chase runs at half
+  // rate and ends no earlier than a pass started after the load.
   logic [NUM_CTX-1:0] cand_self;
   logic [NUM_CTX-1:0] cand_stage;
   logic [NUM_CTX-1:0] cand_new;
+  logic [NUM_CTX-1:0] chase_ok;
+  logic [NUM_CTX-1:0] cand_chase;
+  logic [NUM_CTX-1:0] cand_base;
+  logic [NUM_CTX-1:0] cand_all;
   logic [NUM_CTX-1:0] cand;
+  logic [NUM_CTX-1:0] held;
   logic               s_free_for_take;
 
   assign s_free_for_take = !drain_q && !rest_q && !take_pend_q;
@@ -377,38 +501,47 @@ module qld_sched
     logic b_is_this;
     logic hold_is_this;
 
-    assign b_is_this     = b_valid_q && (b_tag_q == ctx_q[c].tag);
-    assign hold_is_this  = hold_q && (hold_tag_q == ctx_q[c].tag);
-    assign cand_self[c]  = is_decoding[c] && b_is_this && (!inflight_q[c] || cont_now[c]);
+    assign b_is_this = b_valid_q && (b_tag_q == ctx_q[c].tag);
+    assign hold_is_this = hold_q && (hold_tag_q == ctx_q[c].tag);
+    assign cand_self[c] = is_decoding[c] && b_is_this && (!inflight_q[c] || cont_now[c]);
     assign cand_stage[c] = is_decoding[c] && !inflight_q[c] && hold_is_this && !take_pend_q;
-    assign cand_new[c]   = is_ready[c] && (!b_alive || s_free_for_take);
-    assign cand[c]       = cand_self[c] || cand_stage[c] || cand_new[c];
+    assign cand_new[c] = is_ready[c] && !inflight_q[c] && (!b_alive || s_free_for_take);
+    assign chase_ok[c]   = is_loading[c] && !inflight_q[c] && !gave_up_q[c]
+                           && (ctx_q[c].sense == SENSE_HARD) && (load_cols_i[c] != '0)
+                           && (!b_alive || s_free_for_take);
+    assign cand_chase[c] = chase_ok[c] && ctx_q[c].latency;
   end
+
+  assign cand_base = cand_self | cand_stage | cand_new;
+  assign cand_all  = cand_base | cand_chase;
+
+  // A latency-class context with tokens for a pass keeps the pipeline until
+  // its decision, so it runs again after the self-loop turnaround instead of
+  // waiting for a whole pass of another context
+  assign held      = urgent & inflight_q & ~discard_q;
+  assign cand      = (held != '0) ? (cand_all & held) : cand_all;
 
   // ---------------------------------------------------------------------------
   // Pass pick
   // ---------------------------------------------------------------------------
-  // pass_start_o is registered, so the pick is made one cycle ahead of the
-  // cycle in which qld_seq will be ready. remain_q counts the slots of the
-  // running pass still to appear after this cycle. A pick made while it is 1
-  // or less starts in the cycle of the last slot, so passes run back to back.
-  logic                     pass_start_q;
-  pass_cmd_t                pass_cmd_q;
-  logic      [REMAIN_W-1:0] remain_q;
-  logic      [  PICK_W-1:0] pass_last_q;
-  pick_t                    pass_pick;
-  logic      [   CTX_W-1:0] pick_ctx;
-  logic                     fire;
-  pass_cmd_t                fire_cmd;
-  logic      [ NSLOT_W-1:0] fire_slots;
+  // pass_start_o is registered, so the pick is made in the cycle before
+  // qld_seq is ready, which it reports on seq_ready_next_i. A chased pass can
+  // stall, so the end of a pass is known only from qld_seq.
+  logic                    pass_start_q;
+  pass_cmd_t               pass_cmd_q;
+  logic      [NUM_CTX-1:0] pass_win;
+  ctx_pick_t               pass_pick;
+  logic      [  CTX_W-1:0] pick_ctx;
+  logic                    fire;
+  pass_cmd_t               fire_cmd;
 
-  assign pass_pick = round_robin(PICK_N'(cand), pass_last_q);
-  assign pick_ctx  = CTX_W'(pass_pick.index);
-  assign fire      = (|cand) && (remain_q <= REMAIN_W'(1));
+  assign pass_win  = ctx_wins(cand);
+  assign pass_pick = ctx_encode(pass_win);
+  assign pick_ctx  = pass_pick.index;
+  assign fire      = (|cand) && seq_ready_next_i;
 
   always_comb begin
-    fire_cmd   = '0;
-    fire_slots = '0;
+    fire_cmd = '0;
     for (int c = 0; c < NUM_CTX; c++) begin
       if (pick_ctx == CTX_W'(c)) begin
         fire_cmd.tag  = ctx_q[c].tag;
@@ -422,8 +555,8 @@ module qld_sched
         end else begin
           fire_cmd.f_src    = FSRC_NONE;
           fire_cmd.s_take_b = b_alive;
+          fire_cmd.chase    = cand_chase[c];
         end
-        fire_slots = code_cfg_i[ctx_q[c].code].slots;
       end
     end
   end
@@ -432,16 +565,12 @@ module qld_sched
     if (!rst_ni) begin
       pass_start_q <= 1'b0;
       pass_cmd_q   <= '0;
-      remain_q     <= '0;
       pass_last_q  <= '0;
     end else begin
       pass_start_q <= fire;
       if (fire) begin
         pass_cmd_q  <= fire_cmd;
-        remain_q    <= REMAIN_W'(fire_slots);
-        pass_last_q <= pass_pick.index;
-      end else if (remain_q != '0) begin
-        remain_q <= remain_q - 1'b1;
+        pass_last_q <= pick_ctx;
       end
     end
   end
@@ -452,25 +581,25 @@ module qld_sched
   // ---------------------------------------------------------------------------
   // Staging
   // ---------------------------------------------------------------------------
-  // The context to run after the current pass is chosen in round-robin order
-  // and registered. Once S has settled, that context is restored into S if its
+  // The context to run after the current pass is chosen in pick order and
+  // registered. Once S has settled, that context is restored into S if its
   // state is only in its save RAM, overlapping the drain of a decided context
   // when one runs. The registered choice is checked again before use.
-  logic  [NUM_CTX-1:0] stage_cand;
-  pick_t               stage_pick;
-  pick_t               stage_q;
-  logic                stage_ok;
-  logic                stage_settled;
-  logic                restore_go;
-  tag_t                stage_tag;
-  logic                stage_in_s;
+  logic      [NUM_CTX-1:0] stage_cand;
+  ctx_pick_t               stage_pick;
+  ctx_pick_t               stage_q;
+  logic                    stage_ok;
+  logic                    stage_settled;
+  logic                    restore_go;
+  tag_t                    stage_tag;
+  logic                    stage_in_s;
 
   for (genvar c = 0; c < NUM_CTX; c++) begin : g_stage
     assign stage_cand[c] = is_decoding[c] && !inflight_q[c]
                            && !(b_valid_q && b_tag_q == ctx_q[c].tag);
   end
 
-  assign stage_pick = round_robin(PICK_N'(stage_cand), pass_last_q);
+  assign stage_pick = ctx_encode(ctx_wins(stage_cand));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -484,7 +613,7 @@ module qld_sched
     stage_tag = '0;
     stage_ok  = 1'b0;
     for (int c = 0; c < NUM_CTX; c++) begin
-      if (stage_q.index == PICK_W'(c)) begin
+      if (stage_q.index == CTX_W'(c)) begin
         stage_tag = ctx_q[c].tag;
         stage_ok  = stage_q.found && stage_cand[c] && saved_q[c];
       end
@@ -561,15 +690,16 @@ module qld_sched
     end
 
     // Job ends, checked against the S state of this cycle including the
-    // take, drain and restore events above
+    // take, drain and restore events above. A void chased pass leaves
+    // nothing in B that is needed.
     for (int c = 0; c < NUM_CTX; c++) begin
       if (end_now[c]) begin
         if (s_names_now[c]) begin
           cancel_d = 1'b1;
         end
-        if (b_valid_q && b_tag_q == ctx_q[c].tag) begin
-          b_valid_d = 1'b0;
-        end
+      end
+      if ((end_now[c] || discard_hit[c]) && b_valid_q && b_tag_q == ctx_q[c].tag) begin
+        b_valid_d = 1'b0;
       end
     end
 
@@ -671,10 +801,17 @@ module qld_sched
   // ---------------------------------------------------------------------------
   // Context table update
   // ---------------------------------------------------------------------------
+  // A chased pass leaves its context LOADING, because the loader writes only
+  // to LOADING contexts. The end of the load moves it to DECODING while the
+  // chase runs, or to READY when it was given up or never started.
   always_comb begin
     ctx_d          = ctx_q;
     inflight_d     = inflight_q;
     release_pend_d = release_pend_q;
+    chase_d        = chase_q;
+    gave_up_d      = gave_up_q;
+    discard_d      = discard_q;
+    occupied_d     = occupied_q | first_slot;
 
     for (int c = 0; c < NUM_CTX; c++) begin
       if (adm_pend_q && adm_ctx_q == CTX_W'(c)) begin
@@ -692,13 +829,22 @@ module qld_sched
         ctx_d[c].reason     = REASON_NONE;
         ctx_d[c].flips      = '0;
         ctx_d[c].syn_weight = '0;
+        gave_up_d[c]        = 1'b0;
       end
 
-      if (load_hit[c]) begin
-        ctx_d[c].state = CTX_READY;
+      if (abandon_hit[c]) begin
+        chase_d[c]   = 1'b0;
+        gave_up_d[c] = 1'b1;
+        discard_d[c] = 1'b1;
       end
 
-      if (result_hit[c]) begin
+      if (discard_hit[c]) begin
+        inflight_d[c] = 1'b0;
+        discard_d[c]  = 1'b0;
+        occupied_d[c] = 1'b0;
+      end
+
+      if (decide_hit[c]) begin
         inflight_d[c]       = 1'b0;
         ctx_d[c].flips      = pass_result_i.flips;
         ctx_d[c].syn_weight = pass_result_i.syn_weight;
@@ -706,14 +852,24 @@ module qld_sched
           ctx_d[c].state  = CTX_DONE;
           ctx_d[c].result = syn_zero ? RES_CORRECTED : RES_UNCORRECTABLE;
           ctx_d[c].reason = REASON_NONE;
+          occupied_d[c]   = 1'b0;
         end else begin
           ctx_d[c].pass = ctx_q[c].pass + 1'b1;
         end
       end
 
       if (fire && pick_ctx == CTX_W'(c)) begin
-        ctx_d[c].state = CTX_DECODING;
-        inflight_d[c]  = 1'b1;
+        inflight_d[c] = 1'b1;
+        if (fire_cmd.chase) begin
+          chase_d[c] = 1'b1;
+        end else begin
+          ctx_d[c].state = CTX_DECODING;
+        end
+      end
+
+      if (load_hit[c]) begin
+        ctx_d[c].state = chase_d[c] ? CTX_DECODING : CTX_READY;
+        chase_d[c]     = 1'b0;
       end
 
       if (release_hit[c]) begin
@@ -735,6 +891,10 @@ module qld_sched
       end
       inflight_q     <= '0;
       release_pend_q <= '0;
+      chase_q        <= '0;
+      gave_up_q      <= '0;
+      discard_q      <= '0;
+      occupied_q     <= '0;
       at_cap_q       <= '1;
     end else begin
       ctx_q <= ctx_d;
@@ -743,6 +903,10 @@ module qld_sched
       end
       inflight_q     <= inflight_d;
       release_pend_q <= release_pend_d;
+      chase_q        <= chase_d;
+      gave_up_q      <= gave_up_d;
+      discard_q      <= discard_d;
+      occupied_q     <= occupied_d;
     end
   end
 
@@ -763,7 +927,10 @@ module qld_sched
   logic [NUM_CTX-1:0] pick_hot;
   logic [NUM_CTX-1:0] admit_hot;
   logic [NUM_CTX-1:0] cand_one;
+  logic [NUM_CTX-1:0][3:0] cand_kinds;
   logic [NUM_CTX-1:0] hold_apart;
+  logic [NUM_CTX-1:0] chase_state;
+  logic [NUM_CTX-1:0] hold_only;
 
   for (genvar c = 0; c < NUM_CTX; c++) begin : g_check
     // A decided, decoding context always has its newest state somewhere
@@ -777,15 +944,19 @@ module qld_sched
                              || (drain_q && drain_tag_q.ctx == CTX_W'(c))
                              || (rest_q && rest_tag_q.ctx == CTX_W'(c))
                              || (hold_q && hold_tag_q.ctx == CTX_W'(c))
-                             || inflight_q[c]);
+                             || inflight_q[c] || occupied_q[c] || chase_q[c] || discard_q[c]);
     assign tag_ok[c] = (ctx_q[c].tag.ctx == CTX_W'(c));
     assign cap_now[c] = (ctx_q[c].pass == ctx_q[c].iter_cap);
     assign pick_hot[c] = (pick_ctx == CTX_W'(c));
     assign admit_hot[c] = (admit_ctx_o == CTX_W'(c));
-    assign cand_one[c] = !((cand_self[c] && cand_stage[c]) || (cand_self[c] && cand_new[c])
-                           || (cand_stage[c] && cand_new[c]));
+    assign cand_kinds[c] = {cand_self[c], cand_stage[c], cand_new[c], cand_chase[c]};
+    assign cand_one[c] = (cand_kinds[c] & (cand_kinds[c] - 1'b1)) == '0;
+    // A held context is the only one that may start
+    assign hold_only[c] = !(fire && pick_hot[c] && held != '0) || held[c];
     assign hold_apart[c] = !(hold_q && hold_tag_q == ctx_q[c].tag
                              && b_valid_q && b_tag_q == ctx_q[c].tag);
+    // A chase runs only in a loading context with a pass in flight
+    assign chase_state[c] = !chase_q[c] || (is_loading[c] && inflight_q[c] && !discard_q[c]);
   end
 
   `QLD_ASSERT(a_tag_index, &tag_ok)
@@ -794,7 +965,15 @@ module qld_sched
   `QLD_ASSERT(a_free_clean, &free_clean)
   `QLD_ASSERT(a_cand_unique, &cand_one)
   `QLD_ASSERT(a_hold_not_b, &hold_apart)
+  `QLD_ASSERT(a_chase_state, &chase_state)
+  `QLD_ASSERT(a_hold_only, &hold_only)
   `QLD_ASSERT(a_one_pass, fire |-> (pick_hot & inflight_q & ~cont_now) == '0)
+  `QLD_ASSERT(a_one_winner, $onehot0(pass_win) && ((cand != '0) == (pass_win != '0)))
+  `QLD_ASSERT(a_one_queue, $onehot0(admit_win) && ((admit_cand != '0) == (admit_win != '0)))
+  `QLD_ASSERT(a_pick_candidate, fire |-> (pick_hot & cand) != '0)
+  `QLD_ASSERT(a_decide_decoding, (decide_hit & ~is_decoding) == '0)
+  `QLD_ASSERT(a_discard_idle, (discard_q & ~inflight_q) == '0)
+  `QLD_ASSERT(a_abandon_known_ctx, abandon_valid_i |-> |abandon_hit)
   `QLD_ASSERT(a_release_done, (release_hit & ~is_done) == '0)
   `QLD_ASSERT(a_start_ready, pass_start_o |-> seq_ready_i)
   `QLD_ASSERT(a_result_known_ctx, pass_result_valid_i |-> |result_hit)
@@ -805,6 +984,7 @@ module qld_sched
   `QLD_ASSERT(a_take_s_free, fire && fire_cmd.s_take_b |-> !drain_q && !rest_q && !take_pend_q)
   `QLD_ASSERT(a_fsrc_s_clean,
               fire && fire_cmd.f_src == FSRC_S |-> hold_q && hold_tag_q == fire_cmd.tag)
+  `QLD_ASSERT(a_chase_hard, fire && fire_cmd.chase |-> fire_cmd.pass == '0)
   `QLD_ASSERT(a_restore_not_drain, restore_go |-> !(drain_q && drain_tag_q == stage_tag))
   `QLD_ASSERT(a_restore_idle, restore_go |-> !rest_q && !take_pend_q)
   `QLD_ASSERT(a_cancel_no_restore, cancel_d |-> !rest_q)
@@ -815,6 +995,7 @@ module qld_sched
   `QLD_ASSERT(a_admit_class, admit_valid_o |-> adm_latency_q || !admit_hot[RESERVED])
   `QLD_ASSERT(a_shared_found, |shared_free |-> shared_pick.found)
   `QLD_ASSERT(a_pick_found, fire |-> pass_pick.found)
+  `QLD_ASSERT(a_admit_found, |admit_cand |-> queue_pick.found)
   `QLD_ASSERT(a_sreq_stable, sreq_valid_o && !sreq_ready_i |=> sreq_valid_o && $stable(sreq_o))
   `QLD_ASSERT(a_no_admit_over_sreq, admit_valid_o |-> !sreq_valid_o)
   `QLD_ASSERT_KNOWN(a_pass_start_known, pass_start_o)
@@ -825,5 +1006,9 @@ module qld_sched
   `QLD_COVER(c_take, fire && fire_cmd.s_take_b)
   `QLD_COVER(c_overlap, restore_go && drain_q)
   `QLD_COVER(c_cancel, s_cancel_o)
+  `QLD_COVER(c_chase, fire && fire_cmd.chase)
+  `QLD_COVER(c_chase_done, |(load_hit & chase_q))
+  `QLD_COVER(c_chase_abandon, |abandon_hit)
+  `QLD_COVER(c_latency_hold, held != '0 && cand_all != '0 && cand == '0)
 
 endmodule

@@ -6,7 +6,9 @@
 
 module qld_seq
   import qld_pkg::*;
-(
+#(
+    parameter int unsigned NUM_CTX = 4
+) (
     input logic clk_i,
     // Assertions use the reset in disable iff, which Verilator counts as a synchronous use
     /* verilator lint_off SYNCASYNCNET */
@@ -31,75 +33,119 @@ module qld_seq
     input  logic      pass_start_i,
     input  pass_cmd_t pass_cmd_i,
     output logic      seq_ready_o,
+    output logic      seq_ready_next_o,
+
+    // Load progress, in block columns written per context
+    input logic [NUM_CTX-1:0][COL_W-1:0] load_cols_i,
 
     // Bank F load, one cycle ahead of the first slot
     output logic  f_load_o,
     output fsrc_e f_src_o,
 
     // Issued slot
-    output slot_meta_t slot_o
+    output slot_meta_t slot_o,
+
+    // A chased pass given up, with the closing slot on slot_o
+    output logic abandon_valid_o,
+    output tag_t abandon_tag_o
 );
 
   localparam int unsigned ENTRY_W = $bits(slot_entry_t);
+  localparam int unsigned FIFO_DEPTH = 3;
+  localparam int unsigned FIFO_PTR_W = 2;
+  localparam int unsigned FIFO_CNT_W = 2;
+  localparam int unsigned STALL_W = $clog2(CHASE_LIMIT + 1);
+  localparam int unsigned FIRST_FETCH = 2;
 
   // ---------------------------------------------------------------------------
-  // Pass start
+  // Pass state
   // ---------------------------------------------------------------------------
+  // index_q is the slot that issues next. Slots 0 and 1 of each code are kept
+  // in flops, and later slots come through a short queue filled from the
+  // table, so the issue check reads only registers.
   slot_meta_t                   slot_q;
   slot_meta_t                   slot_d;
+  logic                         active_q;
+  logic                         active_d;
   tag_t                         tag_q;
   logic                         code_q;
   logic        [    ITER_W-1:0] pass_q;
-  logic        [    SLOT_W-1:0] remain_q;
-  logic        [    SLOT_W-1:0] remain_d;
-  logic        [    SLOT_W-1:0] fetch_addr_q;
-  logic        [    SLOT_W-1:0] fetch_left_q;
-  slot_entry_t [CODE_SLOTS-1:0] head_q;
+  logic                         chase_q;
+  logic                         take_q;
+  logic        [    SLOT_W-1:0] index_q;
+  logic        [    SLOT_W-1:0] last_q;
+  logic        [   STALL_W-1:0] stall_q;
+  slot_entry_t [CODE_SLOTS-1:0] head0_q;
+  slot_entry_t [CODE_SLOTS-1:0] head1_q;
   slot_entry_t [CODE_SLOTS-1:0] ram_rdata;
+
   logic                         start;
   logic        [   NSLOT_W-1:0] start_slots;
   logic        [    SLOT_W-1:0] start_last;
-  logic                         start_single;
-  logic                         continue_pass;
-  slot_entry_t                  next_entry;
+  logic        [   NSLOT_W-1:0] start_reads;
 
-  assign seq_ready_o  = !slot_q.valid || slot_q.pass_last;
-  assign start        = pass_start_i && seq_ready_o;
+  assign seq_ready_o = !active_q;
+  assign start = pass_start_i && seq_ready_o;
 
   // The slot count is 1 to 256, so its low byte minus one is the last index
-  assign start_slots  = code_cfg_i[pass_cmd_i.code].slots;
-  assign start_last   = SLOT_W'(start_slots - 1'b1);
-  assign start_single = (start_slots == NSLOT_W'(1));
+  assign start_slots = code_cfg_i[pass_cmd_i.code].slots;
+  assign start_last = SLOT_W'(start_slots - 1'b1);
+  assign start_reads = (start_slots > NSLOT_W'(FIRST_FETCH)) ?
+      start_slots - NSLOT_W'(FIRST_FETCH) : '0;
 
-  assign f_load_o     = start && (pass_cmd_i.f_src == FSRC_S || pass_cmd_i.f_src == FSRC_B);
-  assign f_src_o      = start ? pass_cmd_i.f_src : FSRC_NONE;
+  assign f_load_o = start && (pass_cmd_i.f_src == FSRC_S || pass_cmd_i.f_src == FSRC_B);
+  assign f_src_o = start ? pass_cmd_i.f_src : FSRC_NONE;
+
+  // ---------------------------------------------------------------------------
+  // Entry queue
+  // ---------------------------------------------------------------------------
+  slot_entry_t [FIFO_DEPTH-1:0] fifo_q;
+  logic        [FIFO_PTR_W-1:0] fifo_rd_q;
+  logic        [FIFO_PTR_W-1:0] fifo_wr_q;
+  logic        [FIFO_CNT_W-1:0] fifo_count_q;
+  logic                         fifo_push;
+  logic                         fifo_pop;
+  logic                         flush;
+  logic                         flush_q;
 
   // ---------------------------------------------------------------------------
   // Slot fetch
   // ---------------------------------------------------------------------------
-  // Slot 0 of each code is kept in flops, so a pass can start on the cycle its
-  // command arrives. Slot n is read from the table in cycle n - 2, so slot 1 is
-  // read in the start cycle itself and the table has at least one free cycle
-  // per pass for register accesses.
-  logic                  fetch_en;
-  logic                  fetch_code;
-  logic [    SLOT_W-1:0] fetch_addr;
-  logic [CODE_SLOTS-1:0] fetch_busy;
+  // Slot n of a pass is read from the table in cycle n - 2 at the earliest,
+  // so slot 2 is read in the start cycle. A read is made only while the queue
+  // has room for it and for the read still returning, which keeps the table
+  // free for register accesses whenever a chased pass stalls.
+  logic                         fetch_en;
+  logic                         fetch_code;
+  logic        [    SLOT_W-1:0] fetch_addr;
+  logic        [    SLOT_W-1:0] fetch_addr_q;
+  logic        [   NSLOT_W-1:0] fetch_left_q;
+  logic                         fetch_room;
+  logic                         read_q;
+  logic                         read_code_q;
+  logic        [CODE_SLOTS-1:0] fetch_busy;
 
-  assign fetch_en   = start ? !start_single : (fetch_left_q != '0);
+  assign fetch_room = (32'(fifo_count_q) + 32'(read_q)) < FIFO_DEPTH;
+  assign fetch_en   = start ? (start_reads != '0) : (fetch_left_q != '0 && fetch_room);
   assign fetch_code = start ? pass_cmd_i.code : code_q;
-  assign fetch_addr = start ? SLOT_W'(1) : fetch_addr_q;
+  assign fetch_addr = start ? SLOT_W'(FIRST_FETCH) : fetch_addr_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fetch_addr_q <= '0;
       fetch_left_q <= '0;
-    end else if (start) begin
-      fetch_addr_q <= SLOT_W'(2);
-      fetch_left_q <= start_single ? '0 : SLOT_W'(start_slots - 2'd2);
-    end else if (fetch_left_q != '0) begin
-      fetch_addr_q <= fetch_addr_q + 1'b1;
-      fetch_left_q <= fetch_left_q - 1'b1;
+      read_q       <= 1'b0;
+      read_code_q  <= 1'b0;
+    end else begin
+      read_q <= fetch_en;
+      if (fetch_en) begin
+        read_code_q  <= fetch_code;
+        fetch_addr_q <= fetch_addr + 1'b1;
+        fetch_left_q <= (start ? start_reads : fetch_left_q) - 1'b1;
+      end
+      if (flush) begin
+        fetch_left_q <= '0;
+      end
     end
   end
 
@@ -136,9 +182,12 @@ module qld_seq
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        head_q[code] <= '0;
-      end else if (ram_we && ctab_slot_i == '0) begin
-        head_q[code] <= ctab_wdata_i;
+        head0_q[code] <= '0;
+        head1_q[code] <= '0;
+      end else if (ram_we && ctab_slot_i == SLOT_W'(0)) begin
+        head0_q[code] <= ctab_wdata_i;
+      end else if (ram_we && ctab_slot_i == SLOT_W'(1)) begin
+        head1_q[code] <= ctab_wdata_i;
       end
     end
   end
@@ -161,63 +210,182 @@ module qld_seq
   end
 
   assign ctab_rvalid_o = ctab_rvalid_q;
-  assign ctab_rdata_o  = ram_rdata[ctab_code_q];
+  assign ctab_rdata_o = ram_rdata[ctab_code_q];
+
+  // ---------------------------------------------------------------------------
+  // Entry queue update
+  // ---------------------------------------------------------------------------
+  // A read still returning when a pass is given up belongs to that pass, so
+  // the queue drops it in the cycle after the flush.
+  assign fifo_push = read_q && !flush && !flush_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fifo_rd_q    <= '0;
+      fifo_wr_q    <= '0;
+      fifo_count_q <= '0;
+      flush_q      <= 1'b0;
+    end else begin
+      flush_q <= flush;
+      if (flush) begin
+        fifo_rd_q    <= '0;
+        fifo_wr_q    <= '0;
+        fifo_count_q <= '0;
+      end else begin
+        if (fifo_push) begin
+          fifo_wr_q <= (fifo_wr_q == FIFO_PTR_W'(FIFO_DEPTH - 1)) ? '0 : fifo_wr_q + 1'b1;
+        end
+        if (fifo_pop) begin
+          fifo_rd_q <= (fifo_rd_q == FIFO_PTR_W'(FIFO_DEPTH - 1)) ? '0 : fifo_rd_q + 1'b1;
+        end
+        fifo_count_q <= fifo_count_q + FIFO_CNT_W'(fifo_push) - FIFO_CNT_W'(fifo_pop);
+      end
+    end
+  end
+
+  // Entries are a data path and are read only below the count
+  always_ff @(posedge clk_i) begin
+    if (fifo_push) begin
+      fifo_q[fifo_wr_q] <= ram_rdata[read_code_q];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Issue check
+  // ---------------------------------------------------------------------------
+  // A chased pass issues a slot only once its block column is written and
+  // sends a bubble otherwise. After CHASE_LIMIT bubbles in a row it is given
+  // up with a closing slot that carries no circulant, reads the written
+  // column 0 and ends the pass, so the units behind see a normal pass end.
+  logic                     cur_active;
+  tag_t                     cur_tag;
+  logic                     cur_code;
+  logic        [ITER_W-1:0] cur_pass;
+  logic                     cur_chase;
+  logic                     cur_take;
+  logic        [SLOT_W-1:0] cur_index;
+  logic        [SLOT_W-1:0] cur_last;
+  slot_entry_t              cur_entry;
+  logic                     have_entry;
+  logic        [ COL_W-1:0] written;
+  logic                     col_ready;
+  logic                     issue;
+  logic                     bubble;
+  logic                     give_up;
+  logic                     pass_end;
+
+  assign cur_active = start || active_q;
+  assign cur_tag    = start ? pass_cmd_i.tag : tag_q;
+  assign cur_code   = start ? pass_cmd_i.code : code_q;
+  assign cur_pass   = start ? pass_cmd_i.pass : pass_q;
+  assign cur_chase  = start ? pass_cmd_i.chase : chase_q;
+  assign cur_take   = start ? pass_cmd_i.s_take_b : take_q;
+  assign cur_index  = start ? '0 : index_q;
+  assign cur_last   = start ? start_last : last_q;
+
+  always_comb begin
+    if (cur_index == SLOT_W'(0)) begin
+      cur_entry = head0_q[cur_code];
+    end else if (cur_index == SLOT_W'(1)) begin
+      cur_entry = head1_q[cur_code];
+    end else begin
+      cur_entry = fifo_q[fifo_rd_q];
+    end
+  end
+
+  always_comb begin
+    written = '0;
+    for (int c = 0; c < NUM_CTX; c++) begin
+      if (cur_tag.ctx == CTX_W'(c)) begin
+        written = load_cols_i[c];
+      end
+    end
+  end
+
+  assign have_entry       = (cur_index < SLOT_W'(FIRST_FETCH)) || (fifo_count_q != '0);
+  assign col_ready        = !cur_chase || (cur_entry.col < written);
+  assign issue            = cur_active && have_entry && col_ready;
+  assign bubble           = cur_active && !issue;
+  assign give_up          = bubble && cur_chase && (stall_q == STALL_W'(CHASE_LIMIT));
+  assign pass_end         = (issue && cur_index == cur_last) || give_up;
+  assign fifo_pop         = issue && (cur_index >= SLOT_W'(FIRST_FETCH));
+  assign flush            = give_up;
+  assign active_d         = cur_active && !pass_end;
+
+  assign seq_ready_next_o = !active_d;
 
   // ---------------------------------------------------------------------------
   // Slot issue
   // ---------------------------------------------------------------------------
-  assign continue_pass = slot_q.valid && !slot_q.pass_last;
-  assign next_entry    = start ? head_q[pass_cmd_i.code] : ram_rdata[code_q];
-
   always_comb begin
-    slot_d   = '0;
-    remain_d = remain_q;
-
-    if (start) begin
+    slot_d = '0;
+    if (issue || give_up) begin
       slot_d.valid      = 1'b1;
-      slot_d.tag        = pass_cmd_i.tag;
-      slot_d.code       = pass_cmd_i.code;
-      slot_d.pass       = pass_cmd_i.pass;
-      slot_d.pass_first = 1'b1;
-      slot_d.pass_last  = start_single;
-      slot_d.s_take_b   = pass_cmd_i.s_take_b;
-      remain_d          = start_last;
-    end else if (continue_pass) begin
-      slot_d.valid        = 1'b1;
-      slot_d.tag          = tag_q;
-      slot_d.code         = code_q;
-      slot_d.pass         = pass_q;
-      slot_d.pass_last    = (remain_q == SLOT_W'(1));
-      slot_d.split_second = slot_q.split_first;
-      remain_d            = remain_q - 1'b1;
+      slot_d.tag        = cur_tag;
+      slot_d.code       = cur_code;
+      slot_d.pass       = cur_pass;
+      slot_d.pass_first = (cur_index == '0);
+      slot_d.pass_last  = pass_end;
+      slot_d.s_take_b   = cur_take && (cur_index == '0);
     end
-
-    if (start || continue_pass) begin
-      slot_d.split_first = next_entry.split_first;
-      slot_d.col         = next_entry.col;
-      slot_d.lane        = next_entry.lane;
+    if (issue) begin
+      slot_d.split_first  = cur_entry.split_first;
+      slot_d.split_second = slot_q.valid && slot_q.split_first;
+      slot_d.col          = cur_entry.col;
+      slot_d.lane         = cur_entry.lane;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       slot_q   <= '0;
+      active_q <= 1'b0;
       tag_q    <= '0;
       code_q   <= 1'b0;
       pass_q   <= '0;
-      remain_q <= '0;
+      chase_q  <= 1'b0;
+      take_q   <= 1'b0;
+      index_q  <= '0;
+      last_q   <= '0;
+      stall_q  <= '0;
     end else begin
       slot_q   <= slot_d;
-      remain_q <= remain_d;
+      active_q <= active_d;
       if (start) begin
-        tag_q  <= pass_cmd_i.tag;
-        code_q <= pass_cmd_i.code;
-        pass_q <= pass_cmd_i.pass;
+        tag_q   <= pass_cmd_i.tag;
+        code_q  <= pass_cmd_i.code;
+        pass_q  <= pass_cmd_i.pass;
+        chase_q <= pass_cmd_i.chase;
+        take_q  <= pass_cmd_i.s_take_b;
+        last_q  <= start_last;
       end
+      index_q <= issue ? cur_index + 1'b1 : cur_index;
+      stall_q <= (bubble && !give_up) ? stall_q + 1'b1 : '0;
     end
   end
 
   assign slot_o = slot_q;
+
+  // ---------------------------------------------------------------------------
+  // Abandon report
+  // ---------------------------------------------------------------------------
+  logic abandon_q;
+  tag_t abandon_tag_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      abandon_q     <= 1'b0;
+      abandon_tag_q <= '0;
+    end else begin
+      abandon_q <= give_up;
+      if (give_up) begin
+        abandon_tag_q <= cur_tag;
+      end
+    end
+  end
+
+  assign abandon_valid_o = abandon_q;
+  assign abandon_tag_o   = abandon_tag_q;
 
   // ---------------------------------------------------------------------------
   // Checks
@@ -225,20 +393,32 @@ module qld_seq
   `QLD_ASSERT(a_start_ready, pass_start_i |-> seq_ready_o)
   `QLD_ASSERT(a_start_enabled, start |-> code_cfg_i[pass_cmd_i.code].enable)
   `QLD_ASSERT(a_start_slots, start |-> start_slots != '0 && start_slots <= NSLOT_W'(MAX_SLOTS))
-  `QLD_ASSERT(a_start_fetch_idle, start |-> fetch_left_q == '0)
-  `QLD_ASSERT(a_first_slot, start |=> slot_q.valid && slot_q.pass_first)
-  `QLD_ASSERT(a_slot_next, continue_pass |=> slot_q.valid && !slot_q.pass_first)
-  `QLD_ASSERT(a_slot_same_pass, continue_pass |=> $stable(slot_q.tag) && $stable(slot_q.pass))
-  `QLD_ASSERT(a_slot_count, continue_pass |=> remain_q == $past(remain_q) - 1'b1)
-  `QLD_ASSERT(a_slot_end, slot_q.valid && slot_q.pass_last && !start |=> !slot_q.valid)
-  `QLD_ASSERT(a_last_remain, slot_q.valid |-> slot_q.pass_last == (remain_q == '0))
-  `QLD_ASSERT(a_split_pair, slot_q.valid && slot_q.split_first |-> !slot_q.pass_last)
+  `QLD_ASSERT(a_start_fetch_idle, start |-> fetch_left_q == '0 && fifo_count_q == '0)
+  `QLD_ASSERT(a_start_read_idle, start |-> !read_q || flush_q)
+  `QLD_ASSERT(a_chase_pass0,
+              start && pass_cmd_i.chase |-> pass_cmd_i.pass == '0 && pass_cmd_i.f_src == FSRC_NONE)
+  `QLD_ASSERT(a_plain_no_bubble, cur_active && !cur_chase |-> issue)
+  `QLD_ASSERT(a_entry_ready, cur_active |-> have_entry)
+  `QLD_ASSERT(a_split_pair, slot_q.valid && slot_q.split_first |-> issue && !pass_end)
+  `QLD_ASSERT(a_first_slot, start && !pass_cmd_i.chase |=> slot_q.valid && slot_q.pass_first)
+  `QLD_ASSERT(a_slot_same_pass, active_q && slot_q.valid && issue |=> $stable(slot_q.tag)
+                                && $stable(slot_q.pass))
+  `QLD_ASSERT(a_last_index, issue |-> cur_index <= cur_last)
+  `QLD_ASSERT(a_give_up_chase, give_up |-> cur_chase)
+  `QLD_ASSERT(a_closing_written, give_up |-> written != '0)
+  `QLD_ASSERT(a_fifo_count, 32'(fifo_count_q) <= FIFO_DEPTH)
+  `QLD_ASSERT(a_fifo_no_overrun, fifo_push |-> 32'(fifo_count_q) < FIFO_DEPTH || fifo_pop)
   `QLD_ASSERT(a_ctab_gnt, ctab_gnt_o |-> ctab_req_i)
   `QLD_ASSERT(a_ctab_one_user, !(ctab_gnt_o && fetch_busy[ctab_code_i]))
   `QLD_ASSERT_KNOWN(a_ready_known, seq_ready_o)
+  `QLD_ASSERT_KNOWN(a_ready_next_known, seq_ready_next_o)
   `QLD_ASSERT_KNOWN(a_slot_valid_known, slot_o.valid)
   `QLD_ASSERT_KNOWN(a_f_load_known, f_load_o)
+  `QLD_ASSERT_KNOWN(a_abandon_known, abandon_valid_o)
   `QLD_COVER(c_back_to_back, slot_q.valid && slot_q.pass_last && start)
   `QLD_COVER(c_ctab_wait, ctab_req_i && !ctab_gnt_o)
+  `QLD_COVER(c_chase_bubble, bubble)
+  `QLD_COVER(c_give_up, give_up)
+  `QLD_COVER(c_give_up_first, give_up && cur_index == '0)
 
 endmodule

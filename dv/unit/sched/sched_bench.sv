@@ -1,0 +1,1393 @@
+// =============================================================================
+// sched_bench.sv : qld_sched stimulus, reference models and checks
+// =============================================================================
+
+module sched_bench
+  import qld_pkg::*;
+#(
+    parameter int unsigned     NUM_CTX      = 4,
+    parameter int unsigned     NUM_QUEUES   = 6,
+    parameter longint unsigned SEED         = 1,
+    parameter int              CYCLES       = 30000,
+    parameter int unsigned     LATENCY_MASK = 0,
+    parameter int              QUANTUM      = 8,
+    parameter int              RATE         = 0,
+    parameter int              DEPTH        = 0,
+    parameter int              CHUNKS       = 6,
+    parameter int              PAUSE_PCT    = 2,
+    parameter int              ARRIVE_PPM   = 20000
+) (
+    input  logic clk_i,
+    input  logic rst_ni,
+    output logic done_o,
+    output int   passed_o,
+    output int   failed_o
+);
+
+  // Bench integers are wider than the fields they fill, and only some fields
+  // of the records are read
+  /* verilator lint_off UNUSEDSIGNAL */
+  /* verilator lint_off WIDTHTRUNC */
+  /* verilator lint_off WIDTHEXPAND */
+
+  // ---------------------------------------------------------------------------
+  // Sizes
+  // ---------------------------------------------------------------------------
+  localparam int RESERVED = NUM_CTX - 1;
+  localparam int HISTORY = 16;
+  localparam int MAX_REPORTS = 12;
+  localparam int DRAIN_LIMIT = 60000;
+  localparam int SETTLE = 64;
+  localparam int KEY_MAX = 32767;
+  localparam int KEY_MIN = -32768;
+  localparam int NO_VERSION = -1;
+  localparam int VOID_VERSION = -2;
+
+  typedef struct {
+    int   queue;
+    int   id;
+    bit   latency;
+    int   code;
+    int   iter_cap;
+    int   correct_at;
+    int   seq;
+    int   ctx;
+    tag_t tag;
+    bit   admitted;
+    bit   done;
+    bit   gave_up;
+    int   next_pass;
+    int   decided;
+    int   final_flips;
+    int   final_syn;
+  } job_t;
+
+  // ---------------------------------------------------------------------------
+  // Design under test
+  // ---------------------------------------------------------------------------
+  logic         [NUM_QUEUES-1:0]                head_valid;
+  desc_t        [NUM_QUEUES-1:0]                head_desc;
+  logic         [NUM_QUEUES-1:0][    SEQ_W-1:0] head_seq;
+  logic         [NUM_QUEUES-1:0]                head_pop;
+  queue_cfg_t   [NUM_QUEUES-1:0]                queue_cfg;
+  code_cfg_t    [CODE_SLOTS-1:0]                code_cfg;
+  sched_cfg_t                                   sched_cfg;
+  ctx_info_t    [   NUM_CTX-1:0]                ctx_info;
+  logic                                         admit_valid;
+  logic         [     CTX_W-1:0]                admit_ctx;
+  logic         [     TBL_W-1:0]                admit_tbl;
+  logic                                         sreq_valid;
+  logic                                         sreq_ready;
+  sense_req_t                                   sreq;
+  logic         [   NUM_CTX-1:0][    COL_W-1:0] load_cols;
+  logic                                         load_done;
+  tag_t                                         load_done_tag;
+  logic                                         pass_start;
+  pass_cmd_t                                    pass_cmd;
+  logic                                         seq_ready;
+  logic                                         seq_ready_next;
+  slot_meta_t                                   slot;
+  logic                                         abandon_valid;
+  tag_t                                         abandon_tag;
+  logic                                         result_valid;
+  pass_result_t                                 result;
+  logic                                         restore_valid;
+  tag_t                                         restore_tag;
+  logic                                         s_cancel;
+  logic                                         s_loaded;
+  tag_t                                         s_loaded_tag;
+  logic                                         drain_done;
+  logic                                         restore_done;
+  logic                                         release_valid;
+  logic         [     CTX_W-1:0]                release_ctx;
+  logic                                         perf_snapshot;
+  logic                                         perf_clear;
+  perf_t                                        perf;
+  logic         [NUM_QUEUES-1:0][   PERF_W-1:0] charged;
+  logic         [NUM_QUEUES-1:0][DEFICIT_W-1:0] deficit;
+  logic         [   TOKEN_W-1:0]                tokens;
+
+  qld_sched #(
+      .NUM_CTX   (NUM_CTX),
+      .NUM_QUEUES(NUM_QUEUES)
+  ) u_sched (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .head_valid_i       (head_valid),
+      .head_desc_i        (head_desc),
+      .head_seq_i         (head_seq),
+      .head_pop_o         (head_pop),
+      .queue_cfg_i        (queue_cfg),
+      .code_cfg_i         (code_cfg),
+      .sched_cfg_i        (sched_cfg),
+      .ctx_info_o         (ctx_info),
+      .admit_valid_o      (admit_valid),
+      .admit_ctx_o        (admit_ctx),
+      .admit_tbl_o        (admit_tbl),
+      .sreq_valid_o       (sreq_valid),
+      .sreq_ready_i       (sreq_ready),
+      .sreq_o             (sreq),
+      .load_cols_i        (load_cols),
+      .load_done_i        (load_done),
+      .load_done_tag_i    (load_done_tag),
+      .pass_start_o       (pass_start),
+      .pass_cmd_o         (pass_cmd),
+      .seq_ready_i        (seq_ready),
+      .seq_ready_next_i   (seq_ready_next),
+      .slot_i             (slot),
+      .abandon_valid_i    (abandon_valid),
+      .abandon_tag_i      (abandon_tag),
+      .pass_result_valid_i(result_valid),
+      .pass_result_i      (result),
+      .restore_valid_o    (restore_valid),
+      .restore_tag_o      (restore_tag),
+      .s_cancel_o         (s_cancel),
+      .s_loaded_i         (s_loaded),
+      .s_loaded_tag_i     (s_loaded_tag),
+      .drain_done_i       (drain_done),
+      .restore_done_i     (restore_done),
+      .release_valid_i    (release_valid),
+      .release_ctx_i      (release_ctx),
+      .perf_snapshot_i    (perf_snapshot),
+      .perf_clear_i       (perf_clear),
+      .perf_o             (perf),
+      .charged_o          (charged),
+      .deficit_o          (deficit),
+      .tokens_o           (tokens)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Random source (splitmix64)
+  // ---------------------------------------------------------------------------
+  longint unsigned rng_state = SEED;
+
+  function automatic longint unsigned next_random();
+    longint unsigned value;
+    rng_state = rng_state + 64'h9e37_79b9_7f4a_7c15;
+    value = rng_state;
+    value = (value ^ (value >> 30)) * 64'hbf58_476d_1ce4_e5b9;
+    value = (value ^ (value >> 27)) * 64'h94d0_49bb_1331_11eb;
+    return value ^ (value >> 31);
+  endfunction
+
+  function automatic int below(int limit);
+    return int'(next_random() % longint'(limit));
+  endfunction
+
+  function automatic int between(int low, int high);
+    return low + below(high - low + 1);
+  endfunction
+
+  function automatic bit chance_ppm(int ppm);
+    return below(1000000) < ppm;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Reporting
+  // ---------------------------------------------------------------------------
+  int cycle;
+  int passed;
+  int failed;
+
+  function automatic void check(bit ok, string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      if (failed < MAX_REPORTS) begin
+        $display("sched[%0d ctx %0d queues]: cycle %0d: %s", NUM_CTX, NUM_QUEUES, cycle, what);
+      end
+      failed++;
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Configuration
+  // ---------------------------------------------------------------------------
+  int code_slots[CODE_SLOTS];
+  int weights[NUM_QUEUES];
+
+  function automatic bit is_latency(int q);
+    return LATENCY_MASK[q];
+  endfunction
+
+  function automatic int credit(int q);
+    return weights[q] * QUANTUM;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Jobs, queues and contexts
+  // ---------------------------------------------------------------------------
+  job_t       jobs              [         $];
+  int         fifo              [NUM_QUEUES] [         $];
+  int         next_seq          [NUM_QUEUES];
+  int         ctx_job           [   NUM_CTX];
+  int         release_at        [   NUM_CTX];
+  bit         arrivals_open;
+  int         jobs_done;
+
+  // Loads
+  bit         loading           [   NUM_CTX];
+  int         load_start        [   NUM_CTX];
+  int         load_next         [   NUM_CTX];
+  int         written           [   NUM_CTX];
+  bit         done_sent         [   NUM_CTX];
+  tag_t       done_fifo         [         $];
+
+  // Sequencer model
+  bit         sq_active;
+  tag_t       sq_tag;
+  int         sq_job;
+  bit         sq_code;
+  int         sq_pass;
+  bit         sq_chase;
+  bit         sq_take;
+  int         sq_index;
+  int         sq_last;
+  int         sq_stall;
+  slot_meta_t sq_slot;
+  bit         sq_slot_void;
+  bit         sq_abandon;
+  tag_t       sq_abandon_tag;
+
+  // Issued slots by cycle, for accumulate and result
+  slot_meta_t slot_hist         [   HISTORY];
+  bit         void_hist         [   HISTORY];
+  int         job_hist          [   HISTORY];
+
+  // Check-node bank S control, as built in qld_cnu
+  tag_t       cb_tag;
+  bit         cs_loaded;
+  tag_t       cs_loaded_tag;
+  bit         cd_active;
+  int         cd_index;
+  tag_t       cd_tag;
+  bit         cd_done;
+  bit         cr_read;
+  int         cr_index;
+  tag_t       cr_tag;
+  bit         cr_fill;
+  bit         cr_fill_last;
+  bit         cr_done;
+
+  // Where each version of check state lives, a version being job x 256 + pass
+  int         b_version;
+  bit         b_complete;
+  int         s_version;
+  int         drain_version;
+  int         drain_ctx;
+  int         restore_ctx;
+  int         save_version      [   NUM_CTX];
+  int         busy_until;
+
+  // Fair-share reference
+  longint     ref_deficit       [NUM_QUEUES];
+  bit         ref_backlog_q     [NUM_QUEUES];
+  bit         ref_backlog_prev_q[NUM_QUEUES];
+  bit         ref_round_q;
+  longint     ref_gain_q        [NUM_QUEUES];
+  longint     ref_granted;
+  longint     ref_forfeited;
+  longint     ref_charged       [NUM_QUEUES];
+  bit         ref_ev_issue;
+  int         ref_ev_queue;
+  bit         ref_ev_latency;
+  bit         ref_ev_occ1;
+  bit         ref_ev_occ2;
+  longint     ref_count         [ PERF_REGS];
+  longint     ref_level;
+  bit         ref_depth_seen;
+  bit         ref_occupied      [   NUM_CTX];
+  int         ref_deficit_hist  [   HISTORY] [NUM_QUEUES];
+  int         ref_tokens_hist   [   HISTORY];
+
+  // Snapshot expectations, one cycle behind
+  bit         snap_taken;
+  longint     snap_count        [ PERF_REGS];
+  longint     snap_charged      [NUM_QUEUES];
+  longint     snap_deficit      [NUM_QUEUES];
+
+  // Events seen, so a run that misses a case fails
+  int         seen_chase;
+  int         seen_abandon;
+  int         seen_restore;
+  int         seen_take;
+  int         seen_cancel;
+  int         seen_round;
+  int         seen_forfeit;
+  int         seen_latency_pick;
+  int         seen_from_s;
+  int         seen_hold;
+  int         expect_self_at;
+  tag_t       expect_self_tag;
+  bit         hist_held         [   HISTORY] [   NUM_CTX];
+
+  // Admission history
+  bit         hist_latency_ready[   HISTORY] [NUM_QUEUES];
+  bit         hist_bulk_ready   [   HISTORY] [NUM_QUEUES];
+  bit         hist_bulk_waiting [   HISTORY];
+  bit         hist_ready_ctx    [   HISTORY] [   NUM_CTX];
+  ctx_state_e hist_state        [   HISTORY] [   NUM_CTX];
+  int         pop_queue;
+  bit         void_pending      [   NUM_CTX];
+
+  function automatic int version(int job, int pass);
+    return job * 256 + pass;
+  endfunction
+
+  function automatic bit final_pass(int job, int pass);
+    return pass == jobs[job].correct_at || pass == jobs[job].iter_cap;
+  endfunction
+
+  // State of a pass is needed while its job may run the next pass from it
+  function automatic bit needed(int ver);
+    int job;
+    int pass;
+    if (ver < 0) return 1'b0;
+    job  = ver / 256;
+    pass = ver % 256;
+    return !jobs[job].done && jobs[job].next_pass == pass + 1 && jobs[job].decided <= pass + 1
+        && !final_pass(
+        job, pass
+    );
+  endfunction
+
+  function automatic bit kept_elsewhere(int ver, int except);
+    bit found;
+    found = 1'b0;
+    if (except != 0 && b_complete && b_version == ver) found = 1'b1;
+    if (except != 1 && s_version == ver && !cr_read && !cr_fill) found = 1'b1;
+    if (except != 2) begin
+      for (int c = 0; c < NUM_CTX; c++) begin
+        if (save_version[c] == ver) found = 1'b1;
+      end
+    end
+    return found;
+  endfunction
+
+  function automatic int job_of_tag(tag_t tag);
+    int c;
+    c = int'(tag.ctx);
+    if (c >= NUM_CTX || ctx_job[c] < 0) return -1;
+    if (jobs[ctx_job[c]].tag != tag) return -1;
+    return ctx_job[c];
+  endfunction
+
+  function automatic int saturate(longint value);
+    if (value > KEY_MAX) return KEY_MAX;
+    if (value < KEY_MIN) return KEY_MIN;
+    return int'(value);
+  endfunction
+
+  // Latency class with tokens for a pass of its code, as seen by a pick in
+  // the cycle after token_at
+  function automatic bit urgent(int c, int token_at);
+    int job;
+    job = ctx_job[c];
+    return job >= 0 && jobs[job].latency && ref_tokens_hist[token_at] >= code_slots[jobs[job].code];
+  endfunction
+
+  // A pass of the job is in flight and its result will be a decision
+  function automatic bit awaiting(int c);
+    int job;
+    job = ctx_job[c];
+    return job >= 0 && !jobs[job].done && jobs[job].next_pass > jobs[job].decided
+        && !void_pending[c];
+  endfunction
+
+  // Priority of a context for pass picks: latency with tokens, then deficit
+  function automatic longint ctx_priority(int c, int token_at, int deficit_at);
+    int job;
+    int key;
+    job = ctx_job[c];
+    if (job < 0) return -(longint'(1) << 40);
+    key = saturate(ref_deficit_hist[deficit_at][jobs[job].queue]);
+    return (jobs[job].latency && ref_tokens_hist[token_at] >= code_slots[jobs[job].code] ?
+        (longint'(1) << 20) : 0) + longint'(key);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Reset of the models
+  // ---------------------------------------------------------------------------
+  task automatic model_reset();
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      fifo[q].delete();
+      next_seq[q]           = 0;
+      ref_deficit[q]        = 0;
+      ref_backlog_q[q]      = 1'b0;
+      ref_backlog_prev_q[q] = 1'b0;
+      ref_gain_q[q]         = 0;
+      ref_charged[q]        = 0;
+    end
+    for (int c = 0; c < NUM_CTX; c++) begin
+      ctx_job[c]      = -1;
+      release_at[c]   = -1;
+      loading[c]      = 1'b0;
+      written[c]      = 0;
+      done_sent[c]    = 1'b0;
+      save_version[c] = NO_VERSION;
+      ref_occupied[c] = 1'b0;
+    end
+    for (int r = 0; r < PERF_REGS; r++) ref_count[r] = 0;
+    for (int h = 0; h < HISTORY; h++) begin
+      slot_hist[h] = '0;
+      void_hist[h] = 1'b0;
+      job_hist[h]  = -1;
+    end
+    done_fifo.delete();
+    pop_queue = -1;
+    for (int c = 0; c < NUM_CTX; c++) void_pending[c] = 1'b0;
+    sq_active         = 1'b0;
+    sq_slot           = '0;
+    sq_slot_void      = 1'b0;
+    sq_abandon        = 1'b0;
+    sq_abandon_tag    = '0;
+    sq_stall          = 0;
+    cb_tag            = '0;
+    cs_loaded         = 1'b0;
+    cs_loaded_tag     = '0;
+    cd_active         = 1'b0;
+    cd_index          = 0;
+    cd_tag            = '0;
+    cd_done           = 1'b0;
+    cr_read           = 1'b0;
+    cr_index          = 0;
+    cr_tag            = '0;
+    cr_fill           = 1'b0;
+    cr_fill_last      = 1'b0;
+    cr_done           = 1'b0;
+    b_version         = NO_VERSION;
+    b_complete        = 1'b0;
+    s_version         = NO_VERSION;
+    drain_version     = NO_VERSION;
+    drain_ctx         = -1;
+    restore_ctx       = -1;
+    busy_until        = 0;
+    ref_round_q       = 1'b0;
+    ref_granted       = 0;
+    ref_forfeited     = 0;
+    ref_ev_issue      = 1'b0;
+    ref_ev_queue      = 0;
+    ref_ev_latency    = 1'b0;
+    ref_ev_occ1       = 1'b0;
+    ref_ev_occ2       = 1'b0;
+    ref_level         = 0;
+    ref_depth_seen    = (DEPTH == 0);
+    snap_taken        = 1'b0;
+    seen_chase        = 0;
+    seen_abandon      = 0;
+    seen_restore      = 0;
+    seen_take         = 0;
+    seen_cancel       = 0;
+    seen_round        = 0;
+    seen_forfeit      = 0;
+    seen_latency_pick = 0;
+    seen_from_s       = 0;
+    seen_hold         = 0;
+    expect_self_at    = -1;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Inputs at rest
+  // ---------------------------------------------------------------------------
+  task automatic drive_idle();
+    head_valid     = '0;
+    head_desc      = '0;
+    head_seq       = '0;
+    sreq_ready     = 1'b0;
+    load_cols      = '0;
+    load_done      = 1'b0;
+    load_done_tag  = '0;
+    seq_ready      = 1'b1;
+    seq_ready_next = 1'b1;
+    slot           = '0;
+    abandon_valid  = 1'b0;
+    abandon_tag    = '0;
+    result_valid   = 1'b0;
+    result         = '0;
+    s_loaded       = 1'b0;
+    s_loaded_tag   = '0;
+    drain_done     = 1'b0;
+    restore_done   = 1'b0;
+    release_valid  = 1'b0;
+    release_ctx    = '0;
+    perf_snapshot  = 1'b0;
+    perf_clear     = 1'b0;
+  endtask
+
+  initial begin
+    code_slots[0] = between(6, 14);
+    code_slots[1] = between(1, 4);
+    for (int q = 0; q < NUM_QUEUES; q++) weights[q] = between(1, 8);
+
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      queue_cfg[q].enable  = 1'b1;
+      queue_cfg[q].latency = is_latency(q);
+      queue_cfg[q].weight  = 8'(weights[q]);
+    end
+    code_cfg = '0;
+    for (int k = 0; k < CODE_SLOTS; k++) begin
+      code_cfg[k].enable = 1'b1;
+      code_cfg[k].cols   = COL_W'(code_slots[k]);
+      code_cfg[k].slots  = NSLOT_W'(code_slots[k]);
+      code_cfg[k].rows   = ROW_W'(4);
+    end
+    sched_cfg.quantum      = QUANTUM_W'(QUANTUM);
+    sched_cfg.bucket_rate  = TOKEN_W'(RATE);
+    sched_cfg.bucket_depth = TOKEN_W'(DEPTH);
+
+    passed                 = 0;
+    failed                 = 0;
+    cycle                  = 0;
+    done_o                 = 1'b0;
+    arrivals_open          = 1'b1;
+    jobs_done              = 0;
+    model_reset();
+    drive_idle();
+  end
+
+  // ---------------------------------------------------------------------------
+  // One cycle of every model
+  // ---------------------------------------------------------------------------
+  // All outputs of qld_sched are registers, so the bench samples them at the
+  // falling edge, updates its models as their registers would at the next
+  // rising edge, and drives the inputs of the cycle.
+  always @(negedge clk_i) begin
+    if (!rst_ni) begin
+      model_reset();
+      drive_idle();
+    end else if (!done_o) begin
+      step();
+    end
+  end
+
+  task automatic step();
+    int h;
+    h = cycle % HISTORY;
+
+    observe_admission();
+    observe_done();
+    observe_release();
+    drive_queues(h);
+    observe_sreq();
+    drive_counters();
+    drive_loads();
+    drive_sequencer(h);
+    drive_pipeline(h);
+    drive_bank_s(h);
+    track_occupancy();
+    check_accounting(h);
+    if (pop_queue >= 0) begin
+      void'(fifo[pop_queue].pop_front());
+      pop_queue = -1;
+    end
+    finish_check();
+    cycle++;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Admission
+  // ---------------------------------------------------------------------------
+  // Picks are judged on registers a few cycles old: queue heads and free
+  // contexts as they were two cycles back and deficits three. The histories
+  // hold the value of the next cycle, so the deficit index is four back. The
+  // popped head is still shown in this cycle, because qld_sched copies it now.
+  task automatic observe_admission();
+    int popped;
+    int pops;
+    int job;
+    int c;
+    int old2;
+    int old4;
+    int key;
+    old2   = (cycle + HISTORY - 2) % HISTORY;
+    old4   = (cycle + HISTORY - 4) % HISTORY;
+    pops   = 0;
+    popped = -1;
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      if (head_pop[q]) begin
+        pops++;
+        popped = q;
+      end
+    end
+    check(pops == (admit_valid ? 1 : 0), "head pop does not match admission");
+    if (!admit_valid || popped < 0) return;
+
+    job = fifo[popped][0];
+    pop_queue = popped;
+    c = int'(admit_ctx);
+    check(c < NUM_CTX && ctx_job[c] < 0 && ctx_info[c].state == CTX_FREE, $sformatf(
+          "admission into context %0d, which is not free", c));
+    check(jobs[job].latency || c != RESERVED, $sformatf(
+          "bulk job of queue %0d admitted into the reserved context", popped));
+    if (jobs[job].latency && c != RESERVED) begin
+      check(!hist_bulk_waiting[old2], $sformatf(
+            "latency job of queue %0d took shared context %0d while bulk work waited", popped, c));
+    end
+    if (!jobs[job].latency) begin
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        check(!hist_latency_ready[old2][q], $sformatf(
+              "bulk queue %0d admitted ahead of latency queue %0d", popped, q));
+      end
+    end
+
+    // Largest deficit first within the class
+    key = saturate(ref_deficit_hist[old4][popped]);
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      if (q != popped && (jobs[job].latency ? hist_latency_ready[old2][q]
+                                            : hist_bulk_ready[old2][q])) begin
+        check(saturate(ref_deficit_hist[old4][q]) <= key, $sformatf(
+              "queue %0d (deficit %0d) admitted ahead of queue %0d (deficit %0d)",
+              popped,
+              key,
+              q,
+              saturate(
+                  ref_deficit_hist[old4][q]
+              )
+              ));
+      end
+    end
+
+    ctx_job[c]         = job;
+    jobs[job].ctx      = c;
+    jobs[job].admitted = 1'b1;
+    jobs[job].tag.ctx  = CTX_W'(c);
+    jobs[job].tag.gen  = ctx_info[c].tag.gen + 1'b1;
+    loading[c]         = 1'b0;
+    written[c]         = 0;
+    done_sent[c]       = 1'b0;
+    release_at[c]      = -1;
+  endtask
+
+  task automatic observe_sreq();
+    int c;
+    int job;
+    if (!sreq_valid || !sreq_ready) return;
+    c   = int'(sreq.tag.ctx);
+    job = (c < NUM_CTX) ? ctx_job[c] : -1;
+    check(job >= 0, "sense request for a context without a job");
+    if (job < 0) return;
+    check(
+        sreq.tag == jobs[job].tag && sreq.job == JOB_W'(jobs[job].id)
+          && sreq.queue == QUEUE_W'(jobs[job].queue) && sreq.latency == jobs[job].latency
+          && sreq.cols == COL_W'(code_slots[jobs[job].code]) && sreq.planes_m1 == '0,
+        $sformatf("sense request fields wrong for job %0d", job));
+    loading[c]    = 1'b1;
+    load_start[c] = cycle + between(1, 20);
+    load_next[c]  = load_start[c];
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Job ends and release
+  // ---------------------------------------------------------------------------
+  task automatic observe_done();
+    int job;
+    int final_at;
+    for (int c = 0; c < NUM_CTX; c++) begin
+      job = ctx_job[c];
+      if (job < 0 || ctx_info[c].state != CTX_DONE || jobs[job].done) continue;
+      jobs[job].done = 1'b1;
+      jobs_done++;
+      final_at = (jobs[job].correct_at <= jobs[job].iter_cap) ? jobs[job].correct_at
+                                                              : jobs[job].iter_cap;
+      check(int'(ctx_info[c].pass) == final_at && jobs[job].decided == final_at + 1, $sformatf(
+            "job %0d ended after pass %0d, expected %0d", job, ctx_info[c].pass, final_at));
+      check(
+          ctx_info[c].result == ((jobs[job].correct_at <= jobs[job].iter_cap) ?
+                                   RES_CORRECTED : RES_UNCORRECTABLE),
+          $sformatf("job %0d result %0d wrong", job, ctx_info[c].result));
+      check(
+          int'(ctx_info[c].flips) == jobs[job].final_flips
+            && int'(ctx_info[c].syn_weight) == jobs[job].final_syn,
+          $sformatf("job %0d flips or weight not of its final pass", job));
+      release_at[c] = cycle + (chance_ppm(100000) ? between(60, 300) : between(1, 12));
+    end
+  endtask
+
+  task automatic observe_release();
+    release_valid = 1'b0;
+    for (int c = 0; c < NUM_CTX; c++) begin
+      if (ctx_job[c] >= 0 && jobs[ctx_job[c]].done && ctx_info[c].state == CTX_FREE) begin
+        ctx_job[c] = -1;
+      end
+    end
+    for (int c = 0; c < NUM_CTX; c++) begin
+      if (release_at[c] >= 0 && cycle >= release_at[c] && !release_valid) begin
+        release_valid = 1'b1;
+        release_ctx   = CTX_W'(c);
+        release_at[c] = -1;
+      end
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Loads
+  // ---------------------------------------------------------------------------
+  task automatic drive_loads();
+    int job;
+    load_done = 1'b0;
+    if (done_fifo.size() != 0) begin
+      load_done     = 1'b1;
+      load_done_tag = done_fifo.pop_front();
+    end
+    for (int c = 0; c < NUM_CTX; c++) begin
+      job = ctx_job[c];
+      if (!loading[c] || job < 0 || cycle < load_next[c]) continue;
+      if (written[c] < code_slots[jobs[job].code]) begin
+        written[c]++;
+        load_next[c] = cycle + (chance_ppm(PAUSE_PCT * 10000) ? between(40, 90) : between(1, 3));
+      end
+      if (written[c] == code_slots[jobs[job].code] && !done_sent[c]) begin
+        done_sent[c] = 1'b1;
+        loading[c]   = 1'b0;
+        done_fifo.push_back(jobs[job].tag);
+      end
+    end
+    for (int c = 0; c < NUM_CTX; c++) load_cols[c] = COL_W'(written[c]);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Sequencer
+  // ---------------------------------------------------------------------------
+  // Slot i of a pass carries block column i. A chased pass issues a slot
+  // once its column is written and gives up after CHASE_LIMIT bubbles.
+  task automatic drive_sequencer(int h);
+    bit         start;
+    bit         active;
+    tag_t       tag;
+    int         job;
+    int         pass;
+    bit         chase;
+    bit         take;
+    int         index;
+    int         last;
+    bit         issue;
+    bit         give_up;
+    bit         pass_end;
+    slot_meta_t next;
+
+    seq_ready = !sq_active;
+    start     = pass_start && !sq_active;
+    check(!pass_start || !sq_active, "pass start while the sequencer is busy");
+    if (start) begin
+      start_pass();
+    end
+
+    active = start || sq_active;
+    tag    = start ? pass_cmd.tag : sq_tag;
+    job    = start ? job_of_tag(pass_cmd.tag) : sq_job;
+    pass   = start ? int'(pass_cmd.pass) : sq_pass;
+    chase  = start ? pass_cmd.chase : sq_chase;
+    take   = start ? pass_cmd.s_take_b : sq_take;
+    index  = start ? 0 : sq_index;
+    last   = start ? code_slots[pass_cmd.code] - 1 : sq_last;
+
+    issue   = active && (!chase || index < int'(load_cols[tag.ctx]));
+    give_up = active && !issue && chase && sq_stall == CHASE_LIMIT;
+    pass_end = (issue && index == last) || give_up;
+
+    next = '0;
+    if (issue || give_up) begin
+      next.valid      = 1'b1;
+      next.tag        = tag;
+      next.code       = start ? pass_cmd.code : sq_code;
+      next.pass       = ITER_W'(pass);
+      next.pass_first = (index == 0);
+      next.pass_last  = pass_end;
+      next.s_take_b   = take && index == 0;
+      next.col        = issue ? COL_W'(index) : '0;
+    end
+
+    seq_ready_next = !(active && !pass_end);
+    slot           = sq_slot;
+    abandon_valid  = sq_abandon;
+    abandon_tag    = sq_abandon_tag;
+    slot_hist[h]   = sq_slot;
+    void_hist[h]   = sq_slot_void;
+    job_hist[h]    = sq_job;
+
+    seen_abandon += give_up;
+    if (give_up && job >= 0) begin
+      jobs[job].gave_up = 1'b1;
+      jobs[job].next_pass = 0;
+      void_pending[tag.ctx] = 1'b1;
+    end
+
+    if (start) begin
+      sq_tag   = pass_cmd.tag;
+      sq_job   = job;
+      sq_code  = pass_cmd.code;
+      sq_pass  = pass;
+      sq_chase = chase;
+      sq_take  = take;
+      sq_last  = last;
+    end
+    sq_slot        = next;
+    sq_slot_void   = give_up;
+    sq_abandon     = give_up;
+    sq_abandon_tag = tag;
+    sq_active      = active && !pass_end;
+    sq_index       = issue ? index + 1 : index;
+    sq_stall       = (active && !issue && !give_up) ? sq_stall + 1 : 0;
+  endtask
+
+  // Pass start rules: the pass index, the F source and the chase conditions
+  task automatic start_pass();
+    int job;
+    int c;
+    int p;
+    int need;
+    int prev;
+    int token_at;
+    int deficit_at;
+    bit held;
+    longint mine;
+    job = job_of_tag(pass_cmd.tag);
+    check(job >= 0, "pass start for a tag with no job");
+    if (job < 0) return;
+    c = jobs[job].ctx;
+    p = int'(pass_cmd.pass);
+    check(p == jobs[job].next_pass && jobs[job].decided == p && !jobs[job].done, $sformatf(
+          "job %0d starts pass %0d, expected %0d", job, p, jobs[job].next_pass));
+    need = (p > 0) ? version(job, p - 1) : NO_VERSION;
+    if (p == 0) begin
+      check(pass_cmd.f_src == FSRC_NONE, "pass 0 loads bank F");
+    end else if (pass_cmd.f_src == FSRC_B) begin
+      check(b_version == need && b_complete, $sformatf(
+            "job %0d pass %0d takes F from B, which holds %0d", job, p, b_version));
+    end else if (pass_cmd.f_src == FSRC_S) begin
+      check(s_version == need && !cd_active && !cr_read && !cr_fill, $sformatf(
+            "job %0d pass %0d takes F from S, which holds %0d in order %0d",
+            job,
+            p,
+            s_version,
+            !cd_active && !cr_read && !cr_fill
+            ));
+    end else begin
+      check(1'b0, $sformatf("job %0d pass %0d starts with no F", job, p));
+    end
+
+    // The pick was made in the previous cycle, on tokens two cycles older
+    // and deficits three (history indices one further back)
+    prev = (cycle + HISTORY - 1) % HISTORY;
+    token_at = (cycle + HISTORY - 4) % HISTORY;
+    deficit_at = (cycle + HISTORY - 5) % HISTORY;
+    if (expect_self_at >= 0) begin
+      check(cycle == expect_self_at && pass_cmd.tag == expect_self_tag,
+            "latency context with tokens does not run again after the self-loop turnaround");
+      expect_self_at = -1;
+      seen_hold++;
+    end
+    seen_chase += pass_cmd.chase;
+    seen_from_s += (pass_cmd.f_src == FSRC_S);
+    if (ctx_priority(c, token_at, deficit_at) >= (longint'(1) << 20)) seen_latency_pick++;
+    if (pass_cmd.chase) begin
+      check(
+          p == 0 && !jobs[job].gave_up && hist_state[prev][c] == CTX_LOADING && written[c] > 0
+            && jobs[job].latency,
+          $sformatf("job %0d chases against the rules", job));
+    end else if (p == 0) begin
+      check(hist_state[prev][c] == CTX_READY, $sformatf("job %0d starts before its load", job));
+    end
+
+    // A latency context with tokens awaiting its decision holds the pipeline
+    held = 1'b0;
+    for (int y = 0; y < NUM_CTX; y++) begin
+      if (hist_held[prev][y]) begin
+        held = 1'b1;
+        check(y == c, $sformatf(
+              "context %0d starts while latency context %0d awaits its decision", c, y));
+      end
+    end
+
+    // No context that surely could start was ahead in pick order
+    mine = ctx_priority(c, token_at, deficit_at);
+    for (int y = 0; y < NUM_CTX; y++) begin
+      if (held || y == c || !hist_ready_ctx[prev][y]) continue;
+      check(ctx_priority(y, token_at, deficit_at) <= mine, $sformatf(
+            "context %0d picked over ready context %0d, which is ahead", c, y));
+    end
+
+    jobs[job].next_pass = p + 1;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Decode pipeline: pass results
+  // ---------------------------------------------------------------------------
+  task automatic drive_pipeline(int h);
+    int         r;
+    int         job;
+    int         pass;
+    slot_meta_t done_slot;
+    r = (cycle + HISTORY - ST_RESULT) % HISTORY;
+    done_slot    = slot_hist[r];
+    result_valid = 1'b0;
+    if (!done_slot.valid || !done_slot.pass_last || cycle < ST_RESULT) return;
+    job          = job_hist[r];
+    pass         = int'(done_slot.pass);
+    result_valid = 1'b1;
+    result.tag   = done_slot.tag;
+    result.flips = COUNT_W'(between(0, 500));
+    if (void_hist[r]) begin
+      result.syn_weight = COUNT_W'(below(3));
+      void_pending[done_slot.tag.ctx] = 1'b0;
+      return;
+    end
+    result.syn_weight = (pass == jobs[job].correct_at) ? '0 : COUNT_W'(between(1, 90));
+    if (!final_pass(
+            job, pass
+        ) && urgent(
+            int'(done_slot.tag.ctx), (cycle + HISTORY - 2) % HISTORY
+        ) && hist_held[(cycle+HISTORY-1)%HISTORY][done_slot.tag.ctx] && !sq_active &&
+            !pass_start) begin
+      expect_self_at  = cycle + 1;
+      expect_self_tag = done_slot.tag;
+    end
+    jobs[job].decided     = pass + 1;
+    jobs[job].final_flips = int'(result.flips);
+    jobs[job].final_syn   = int'(result.syn_weight);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Bank S and the versions of check state
+  // ---------------------------------------------------------------------------
+  task automatic drive_bank_s(int h);
+    int         a;
+    slot_meta_t acc;
+    int         acc_job;
+    bit         take;
+    bit         drain_finish;
+    bit         read_last;
+    bit         save_read;
+    bit         chain_fill;
+
+    s_loaded     = cs_loaded;
+    s_loaded_tag = cs_loaded_tag;
+    drain_done   = cd_done;
+    restore_done = cr_done;
+
+    a            = (cycle + HISTORY - ST_ACC) % HISTORY;
+    acc          = (cycle >= ST_ACC) ? slot_hist[a] : '0;
+    acc_job      = job_hist[a];
+    take         = acc.valid && acc.pass_first && acc.s_take_b;
+
+    if (s_loaded || drain_done || restore_done || restore_valid || s_cancel || take || cd_active
+        || cr_read || cr_fill) begin
+      busy_until = cycle + 3;
+    end
+    if (pass_start && pass_cmd.s_take_b) begin
+      busy_until = cycle + ST_ACC + CHASE_LIMIT + 8;
+    end
+
+    // Drain and restore ends reported now were complete in the last cycle
+    if (drain_done && drain_ctx >= 0 && drain_ctx < NUM_CTX) begin
+      save_version[drain_ctx] = drain_version;
+    end
+    if (restore_done && restore_ctx >= 0 && restore_ctx < NUM_CTX) begin
+      s_version = save_version[restore_ctx];
+    end
+
+    seen_take += take;
+    seen_cancel += s_cancel;
+    seen_restore += restore_valid;
+
+    // Cancel: whatever S held or moved is gone
+    if (s_cancel) begin
+      check(!(s_version >= 0 && needed(s_version) && !kept_elsewhere(s_version, 1)), $sformatf(
+            "cancel drops the only copy of version %0d", s_version));
+      if (cd_active && drain_ctx >= 0) save_version[drain_ctx] = NO_VERSION;
+      s_version = NO_VERSION;
+    end
+
+    // Restore start
+    if (restore_valid) begin
+      restore_ctx = int'(restore_tag.ctx);
+      check(
+          restore_ctx < NUM_CTX && ctx_job[restore_ctx] >= 0
+            && save_version[restore_ctx] >= 0 && needed(
+          save_version[restore_ctx]), $sformatf(
+          "restore of context %0d, whose save RAM holds %0d",
+          restore_ctx,
+          (restore_ctx < NUM_CTX) ? save_version[restore_ctx] : -9
+          ));
+      check(!(s_version >= 0 && needed(s_version) && !kept_elsewhere(s_version, 1
+            ) && !(cd_active && drain_version == s_version)), $sformatf(
+            "restore of context %0d overwrites the only copy of version %0d (drain %0d of %0d)",
+            restore_ctx,
+            s_version,
+            cd_active,
+            drain_version
+            ));
+      s_version = NO_VERSION;
+    end
+
+    // Accumulate of a first slot: S may take B, then B is overwritten
+    if (acc.valid && acc.pass_first) begin
+      if (take) begin
+        check(!(s_version >= 0 && needed(s_version) && !kept_elsewhere(s_version, 1)), $sformatf(
+              "take overwrites the only copy of version %0d in S", s_version));
+        s_version     = b_complete ? b_version : VOID_VERSION;
+        drain_version = s_version;
+        drain_ctx     = int'(cb_tag.ctx);
+        if (drain_ctx < NUM_CTX) begin
+          check(!(needed(save_version[drain_ctx]) && !kept_elsewhere(save_version[drain_ctx], 2)),
+                "drain overwrites a needed save RAM");
+          save_version[drain_ctx] = NO_VERSION;
+        end
+      end else begin
+        check(!(b_complete && needed(b_version) && !kept_elsewhere(b_version, 0)), $sformatf(
+              "pass of %0d overwrites version %0d in B with no copy", acc_job, b_version));
+      end
+      b_version  = void_hist[a] ? VOID_VERSION : version(acc_job, int'(acc.pass));
+      b_complete = 1'b0;
+    end
+    if (acc.valid && acc.pass_last) begin
+      b_complete = 1'b1;
+      if (void_hist[a]) b_version = VOID_VERSION;
+    end
+
+    // Register model of the qld_cnu control
+    drain_finish = cd_active && cd_index == CHUNKS - 1 && !s_cancel;
+    read_last    = cr_read && cr_index == CHUNKS - 1;
+    save_read    = cr_read && !s_cancel;
+    chain_fill   = cr_fill && !s_cancel;
+    cs_loaded    = take;
+    if (take) cs_loaded_tag = cb_tag;
+    cd_done      = drain_finish;
+    cr_done      = chain_fill && cr_fill_last;
+    cr_fill_last = read_last;
+    cr_fill      = save_read;
+    if (take) begin
+      cd_active = 1'b1;
+      cd_index  = 0;
+      cd_tag    = cb_tag;
+    end else if (s_cancel || drain_finish) begin
+      cd_active = 1'b0;
+    end else if (cd_active) begin
+      cd_index++;
+    end
+    if (restore_valid) begin
+      cr_read  = 1'b1;
+      cr_index = 0;
+      cr_tag   = restore_tag;
+    end else if (s_cancel || read_last) begin
+      cr_read = 1'b0;
+    end else if (cr_read) begin
+      cr_index++;
+    end
+    if (acc.valid) cb_tag = acc.tag;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Occupancy and fair-share reference
+  // ---------------------------------------------------------------------------
+  task automatic track_occupancy();
+    int job;
+    for (int c = 0; c < NUM_CTX; c++) begin
+      job = ctx_job[c];
+      if (slot.valid && slot.pass_first && slot.pass == '0 && int'(slot.tag.ctx) == c) begin
+        ref_occupied[c] = 1'b1;
+      end
+    end
+  endtask
+
+  task automatic check_accounting(int h);
+    bit     backlog        [NUM_QUEUES];
+    bit     leave          [NUM_QUEUES];
+    bit     positive       [NUM_QUEUES];
+    bit     round_next;
+    bit     any_backlog;
+    bit     any_positive;
+    int     occupied_count;
+    int     issue_job;
+    longint next_level;
+    longint cap;
+    bit     occupied_now   [   NUM_CTX];
+
+    // Registered outputs against the model of the previous cycle
+    check(int'(tokens) == int'(ref_level >> TOKEN_FRAC), $sformatf(
+          "BUCKET_LEVEL %0d, expected %0d", tokens, ref_level >> TOKEN_FRAC));
+    if (snap_taken) begin
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        check($signed(deficit[q]) == int'(snap_deficit[q]), $sformatf(
+              "deficit of queue %0d is %0d, expected %0d", q, $signed(deficit[q]), snap_deficit[q]
+              ));
+        check(charged[q] == PERF_W'(snap_charged[q]), $sformatf(
+              "queue %0d charged %0d, expected %0d", q, charged[q], snap_charged[q]));
+      end
+      check(
+          perf.cycles == PERF_W'(snap_count[0]) && perf.issue == PERF_W'(snap_count[1])
+            && perf.occ1 == PERF_W'(snap_count[2]) && perf.occ1_issue == PERF_W'(snap_count[3])
+            && perf.occ2 == PERF_W'(snap_count[4]) && perf.occ2_issue == PERF_W'(snap_count[5]),
+          $sformatf(
+          "counters %0d %0d %0d %0d %0d %0d, expected %0d %0d %0d %0d %0d %0d",
+          perf.cycles,
+          perf.issue,
+          perf.occ1,
+          perf.occ1_issue,
+          perf.occ2,
+          perf.occ2_issue,
+          snap_count[0],
+          snap_count[1],
+          snap_count[2],
+          snap_count[3],
+          snap_count[4],
+          snap_count[5]
+          ));
+      check(perf.granted == PERF_W'(snap_count[6]) && perf.forfeit == PERF_W'(snap_count[7]),
+            $sformatf(
+            "granted %0d forfeited %0d, expected %0d %0d",
+            perf.granted,
+            perf.forfeit,
+            snap_count[6],
+            snap_count[7]
+            ));
+    end
+
+    // Credit conservation within one snapshot, as software sees it
+    begin
+      logic [PERF_W-1:0] sum;
+      sum = perf.forfeit;
+      for (int q = 0; q < NUM_QUEUES; q++) sum = sum + charged[q] + deficit[q];
+      check(perf.granted == sum, "credit not conserved in the snapshot");
+    end
+
+    // Snapshot of this cycle: values of the model registers now
+    snap_taken = perf_snapshot;
+    if (perf_snapshot) begin
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        snap_deficit[q] = ref_deficit[q];
+        snap_charged[q] = ref_charged[q];
+      end
+      for (int r = 0; r < 6; r++) snap_count[r] = ref_count[r];
+      snap_count[6] = ref_granted;
+      snap_count[7] = ref_forfeited;
+    end
+
+    // Backlog as defined: a head waiting or a job admitted and not decided
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      backlog[q] = fifo[q].size() != 0;
+    end
+    for (int c = 0; c < NUM_CTX; c++) begin
+      if (ctx_info[c].state == CTX_LOADING || ctx_info[c].state == CTX_READY
+          || ctx_info[c].state == CTX_DECODING) begin
+        backlog[int'(ctx_info[c].queue)] = 1'b1;
+      end
+    end
+
+    // Rounds and deficits, with the registers of qld_share
+    any_backlog  = 1'b0;
+    any_positive = 1'b0;
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      positive[q] = ref_deficit[q] > 0;
+      leave[q]    = ref_backlog_prev_q[q] && !ref_backlog_q[q];
+      any_backlog = any_backlog || ref_backlog_q[q];
+      any_positive = any_positive || (ref_backlog_q[q] && positive[q]);
+    end
+    round_next = any_backlog && !any_positive && !ref_round_q;
+
+    seen_round += round_next;
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      if (leave[q] && positive[q]) begin
+        seen_forfeit++;
+        ref_forfeited += ref_deficit[q];
+        ref_deficit[q] = 0;
+      end
+      ref_deficit[q] += ref_gain_q[q];
+      ref_granted += ref_gain_q[q];
+      if (ref_ev_issue && ref_ev_queue == q) begin
+        ref_deficit[q]--;
+        ref_charged[q]++;
+      end
+    end
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      ref_gain_q[q]          = (round_next && backlog[q]) ? credit(q) : 0;
+      ref_backlog_prev_q[q]  = ref_backlog_q[q];
+      ref_backlog_q[q]       = backlog[q];
+      ref_deficit_hist[h][q] = int'(ref_deficit[q]);
+    end
+    ref_round_q = round_next;
+
+    // Counters of the previous cycle's events
+    ref_count[0]++;
+    ref_count[1] += ref_ev_issue;
+    ref_count[2] += ref_ev_occ1;
+    ref_count[3] += ref_ev_occ1 && ref_ev_issue;
+    ref_count[4] += ref_ev_occ2;
+    ref_count[5] += ref_ev_occ2 && ref_ev_issue;
+    if (perf_clear) begin
+      for (int r = 0; r < 6; r++) ref_count[r] = 0;
+    end
+
+    // Token bucket, filled when its depth changes (here once after reset)
+    cap = longint'(DEPTH) << TOKEN_FRAC;
+    next_level = ref_level + RATE;
+    if (next_level > cap) next_level = cap;
+    if (ref_ev_latency) begin
+      next_level -= (1 << TOKEN_FRAC);
+      if (next_level < 0) next_level = 0;
+    end
+    if (!ref_depth_seen) next_level = cap;
+    ref_depth_seen = 1'b1;
+    ref_level = next_level;
+    ref_tokens_hist[h] = int'(ref_level >> TOKEN_FRAC);
+
+    // Events of this cycle
+    issue_job = job_of_tag(slot.tag);
+    occupied_count = 0;
+    for (int c = 0; c < NUM_CTX; c++) begin
+      occupied_count += ref_occupied[c];
+    end
+    ref_ev_issue   = slot.valid;
+    ref_ev_queue   = (slot.valid && issue_job >= 0) ? jobs[issue_job].queue : 0;
+    ref_ev_latency = slot.valid && issue_job >= 0 && jobs[issue_job].latency;
+    ref_ev_occ1    = occupied_count == 1;
+    ref_ev_occ2    = occupied_count >= 2;
+    check(!slot.valid || issue_job >= 0, "slot issued for a tag with no job");
+
+    // Decisions close the occupancy of this cycle
+    if (result_valid) begin
+      for (int c = 0; c < NUM_CTX; c++) begin
+        if (int'(result.tag.ctx) == c && ctx_job[c] >= 0) begin
+          if (result.syn_weight == '0 || int'(ctx_info[c].pass) == jobs[ctx_job[c]].iter_cap
+              || void_hist[(cycle + HISTORY - ST_RESULT) % HISTORY]) begin
+            ref_occupied[c] = 1'b0;
+          end
+        end
+      end
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Queues and admission history
+  // ---------------------------------------------------------------------------
+  task automatic drive_queues(int h);
+    bit shared_free;
+    bit reserved_free;
+    bit bulk_waiting;
+    bit latency_room;
+    int job;
+
+    // New descriptors
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      if (arrivals_open && fifo[q].size() < QUEUE_DEPTH && chance_ppm(ARRIVE_PPM)) begin
+        job_t record;
+        record            = '{default: 0};
+        record.queue      = q;
+        record.id         = jobs.size() & 16'hFFFF;
+        record.latency    = is_latency(q);
+        record.code       = below(CODE_SLOTS);
+        record.iter_cap   = between(0, 6);
+        record.correct_at = between(0, 8);
+        record.seq        = next_seq[q];
+        record.ctx        = -1;
+        next_seq[q]       = (next_seq[q] + 1) % 256;
+        jobs.push_back(record);
+        fifo[q].push_back(jobs.size() - 1);
+      end
+    end
+    if (cycle > CYCLES) arrivals_open = 1'b0;
+
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      head_valid[q] = fifo[q].size() != 0;
+      if (fifo[q].size() != 0) begin
+        job                   = fifo[q][0];
+        head_desc[q].queue    = QUEUE_W'(q);
+        head_desc[q].job      = JOB_W'(jobs[job].id);
+        head_desc[q].code     = jobs[job].code[0];
+        head_desc[q].sense    = SENSE_HARD;
+        head_desc[q].llr_tbl  = TBL_W'(q);
+        head_desc[q].iter_cap = ITER_W'(jobs[job].iter_cap);
+        head_seq[q]           = SEQ_W'(jobs[job].seq);
+      end else begin
+        head_desc[q] = '0;
+        head_seq[q]  = '0;
+      end
+    end
+
+    // What the admission rule allows in this cycle
+    shared_free   = 1'b0;
+    reserved_free = ctx_info[RESERVED].state == CTX_FREE;
+    for (int c = 0; c < RESERVED; c++) begin
+      if (ctx_info[c].state == CTX_FREE) shared_free = 1'b1;
+    end
+    bulk_waiting = 1'b0;
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      if (head_valid[q] && !is_latency(q)) bulk_waiting = 1'b1;
+    end
+    latency_room = reserved_free || (!bulk_waiting && shared_free);
+    hist_bulk_waiting[h] = bulk_waiting;
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      hist_latency_ready[h][q] = head_valid[q] && is_latency(q) && latency_room;
+      hist_bulk_ready[h][q]    = head_valid[q] && !is_latency(q) && shared_free;
+    end
+    for (int c = 0; c < NUM_CTX; c++) begin
+      hist_held[h][c] = urgent(c, (cycle + HISTORY - 2) % HISTORY) && awaiting(c);
+      hist_state[h][c] = ctx_info[c].state;
+      hist_ready_ctx[h][c] = ctx_info[c].state == CTX_READY && cycle > busy_until
+          && ctx_job[c] >= 0 && jobs[ctx_job[c]].next_pass == 0 && !void_pending[c]
+          && !(sq_active && sq_job == ctx_job[c]);
+    end
+
+    sreq_ready = chance_ppm(700000);
+  endtask
+
+  task automatic drive_counters();
+    perf_snapshot = !chance_ppm(100000);
+    perf_clear    = chance_ppm(2000);
+  endtask
+
+  task automatic dump_contexts();
+    for (int c = 0; c < NUM_CTX; c++) begin
+      $display("  context %0d: state %0d job %0d pass %0d loading %0d written %0d", c,
+               ctx_info[c].state, ctx_job[c], ctx_info[c].pass, loading[c], written[c]);
+    end
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      $display("  queue %0d: %0d waiting", q, fifo[q].size());
+    end
+    $display("  sequencer active %0d, S version %0d, B version %0d", sq_active, s_version,
+             b_version);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // End of run
+  // ---------------------------------------------------------------------------
+  task automatic finish_check();
+    bit idle;
+    if (arrivals_open) return;
+    idle = 1'b1;
+    for (int q = 0; q < NUM_QUEUES; q++) if (fifo[q].size() != 0) idle = 1'b0;
+    for (int c = 0; c < NUM_CTX; c++) if (ctx_info[c].state != CTX_FREE) idle = 1'b0;
+    if (jobs_done != jobs.size()) idle = 1'b0;
+    if (idle || cycle > CYCLES + DRAIN_LIMIT) begin
+      check(idle, "jobs still outstanding at the end of the run");
+      if (!idle) dump_contexts();
+      for (int j = 0; j < jobs.size(); j++) begin
+        if (!jobs[j].done) begin
+          $display("  job %0d of queue %0d not done: admitted %0d context %0d next pass %0d", j,
+                   jobs[j].queue, jobs[j].admitted, jobs[j].ctx, jobs[j].next_pass);
+        end
+      end
+      check(jobs_done == jobs.size(), $sformatf("%0d of %0d jobs completed", jobs_done, jobs.size()
+            ));
+      check(jobs.size() > 20, "too few jobs in the run");
+      check(
+          seen_chase > 0 && seen_abandon > 0 && (NUM_CTX < 3 || seen_restore > 0) && seen_take > 0
+            && seen_cancel > 0 && seen_round > 0 && seen_forfeit > 0 && seen_from_s > 0
+            && (RATE == 0 || (seen_latency_pick > 0 && seen_hold > 0)),
+          "a scheduling case was never reached");
+      done_o   = 1'b1;
+      passed_o = passed;
+      failed_o = failed;
+      $display(
+          "sched[%0d ctx %0d queues]: %0d jobs in %0d cycles, %0d chased passes, %0d given up, %0d restores, %0d takes, %0d cancels, %0d rounds, %0d forfeits, %0d latency picks, %0d held, %0d from S",
+          NUM_CTX, NUM_QUEUES, jobs.size(), cycle, seen_chase, seen_abandon, seen_restore,
+          seen_take, seen_cancel, seen_round, seen_forfeit, seen_latency_pick, seen_hold,
+          seen_from_s);
+    end
+  endtask
+
+  /* verilator lint_on WIDTHEXPAND */
+  /* verilator lint_on WIDTHTRUNC */
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endmodule

@@ -1,0 +1,133 @@
+// =============================================================================
+// tb_sched.sv : qld_sched testbench at four builds
+// =============================================================================
+
+module tb_sched;
+
+  localparam int unsigned BUILDS = 4;
+  localparam time PERIOD = 10ns;
+  localparam int TIMEOUT = 200000;
+
+  logic              clk;
+  logic              rst_ni;
+  logic [BUILDS-1:0] done;
+  int                passed [BUILDS];
+  int                failed [BUILDS];
+
+  initial begin
+    clk = 1'b0;
+    rst_ni = 1'b0;
+    forever #(PERIOD / 2) clk = !clk;
+  end
+
+  // Four contexts, one latency queue, a bucket that runs dry
+  sched_bench #(
+      .NUM_CTX     (4),
+      .NUM_QUEUES  (6),
+      .SEED        (101),
+      .CYCLES      (40000),
+      .LATENCY_MASK('h20),
+      .QUANTUM     (8),
+      .RATE        (48),
+      .DEPTH       (40),
+      .CHUNKS      (6),
+      .PAUSE_PCT   (3),
+      .ARRIVE_PPM  (4000)
+  ) u_ctx4 (
+      .clk_i   (clk),
+      .rst_ni  (rst_ni),
+      .done_o  (done[0]),
+      .passed_o(passed[0]),
+      .failed_o(failed[0])
+  );
+
+  // Two contexts, empty bucket, drains longer than a pass
+  sched_bench #(
+      .NUM_CTX     (2),
+      .NUM_QUEUES  (4),
+      .SEED        (202),
+      .CYCLES      (40000),
+      .LATENCY_MASK('h8),
+      .QUANTUM     (4),
+      .RATE        (0),
+      .DEPTH       (0),
+      .CHUNKS      (20),
+      .PAUSE_PCT   (2),
+      .ARRIVE_PPM  (3000)
+  ) u_ctx2 (
+      .clk_i   (clk),
+      .rst_ni  (rst_ni),
+      .done_o  (done[1]),
+      .passed_o(passed[1]),
+      .failed_o(failed[1])
+  );
+
+  // Eight contexts and sixteen queues, two of them latency class
+  sched_bench #(
+      .NUM_CTX     (8),
+      .NUM_QUEUES  (16),
+      .SEED        (303),
+      .CYCLES      (40000),
+      .LATENCY_MASK('hC000),
+      .QUANTUM     (16),
+      .RATE        (128),
+      .DEPTH       (100),
+      .CHUNKS      (10),
+      .PAUSE_PCT   (2),
+      .ARRIVE_PPM  (2000)
+  ) u_ctx8 (
+      .clk_i   (clk),
+      .rst_ni  (rst_ni),
+      .done_o  (done[2]),
+      .passed_o(passed[2]),
+      .failed_o(failed[2])
+  );
+
+  // Three contexts and seven queues, a full bucket and quantum 2
+  sched_bench #(
+      .NUM_CTX     (3),
+      .NUM_QUEUES  (7),
+      .SEED        (404),
+      .CYCLES      (40000),
+      .LATENCY_MASK('h1),
+      .QUANTUM     (2),
+      .RATE        (300),
+      .DEPTH       (20),
+      .CHUNKS      (4),
+      .PAUSE_PCT   (4),
+      .ARRIVE_PPM  (3000)
+  ) u_ctx3 (
+      .clk_i   (clk),
+      .rst_ni  (rst_ni),
+      .done_o  (done[3]),
+      .passed_o(passed[3]),
+      .failed_o(failed[3])
+  );
+
+  initial begin
+    int total_passed;
+    int total_failed;
+
+    repeat (4) @(posedge clk);
+    #1ns rst_ni = 1'b1;
+
+    fork
+      wait (&done);
+      begin
+        repeat (TIMEOUT) @(posedge clk);
+        $display("sched: timeout");
+      end
+    join_any
+
+    total_passed = 0;
+    total_failed = (&done) ? 0 : 1;
+    for (int i = 0; i < int'(BUILDS); i++) begin
+      total_passed += passed[i];
+      total_failed += failed[i];
+    end
+    $display("sched: %0d passed, %0d failed", total_passed, total_failed);
+    if (total_failed != 0) $fatal(1, "failures found");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,28 @@
+# =============================================================================
+# unit.mk : qld_sched unit test
+# =============================================================================
+
+SCHED_DIR := $(OBJ)/unit/sched
+SCHED_SRC := rtl/qld_pkg.sv rtl/qld_share.sv rtl/qld_sched.sv dv/unit/sched/sched_bench.sv \
+             dv/unit/sched/tb_sched.sv
+
+UNIT_TESTS += unit-sched
+
+# A unit build reads only part of the shared package, and its field named queue
+# is linted with the top level
+SCHED_WAIVERS := -Wno-UNUSEDPARAM -Wno-SYMRSVDWORD
+
+.PHONY: unit-sched
+
+$(SCHED_DIR)/Vtb_sched: $(SCHED_SRC) rtl/qld_assert.svh rtl/qld_lint.vlt dv/unit/sched/unit.mk
+	@mkdir -p $(SCHED_DIR)
+	$(VERILATOR) --binary --timing --timescale 1ns/1ps --assert -Wall $(SCHED_WAIVERS) \
+	  --x-assign unique --x-initial unique -Irtl --top-module tb_sched --Mdir $(SCHED_DIR) \
+	  -o Vtb_sched -j $(JOBS) rtl/qld_lint.vlt $(SCHED_SRC)
+
+# The summary line is printed last, after any simulator messages
+unit-sched: $(SCHED_DIR)/Vtb_sched
+	@$(SCHED_DIR)/Vtb_sched +verilator+rand+reset+2 +verilator+quiet > $(SCHED_DIR)/run.log 2>&1; \
+	  status=$$?; grep -v '^sched: [0-9]' $(SCHED_DIR)/run.log; \
+	  grep '^sched: [0-9]' $(SCHED_DIR)/run.log || echo 'sched: 0 passed, 1 failed'; \
+	  exit $$status

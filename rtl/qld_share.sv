@@ -1,0 +1,586 @@
+// =============================================================================
+// qld_share.sv : deficits, pick order, token bucket and counters
+// =============================================================================
+
+`include "qld_assert.svh"
+
+module qld_share
+  import qld_pkg::*;
+#(
+    parameter int unsigned NUM_CTX    = 4,
+    parameter int unsigned NUM_QUEUES = 16
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Configuration (weights, code slot sizes, quantum and bucket)
+    input queue_cfg_t [NUM_QUEUES-1:0] queue_cfg_i,
+    // Only the slot count of a code slot is used here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input code_cfg_t  [CODE_SLOTS-1:0] code_cfg_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input sched_cfg_t                  sched_cfg_i,
+
+    // Contexts, queue heads and the issued slot (state, queue, class, code and tag)
+    /* verilator lint_off UNUSEDSIGNAL */
+    input ctx_info_t  [   NUM_CTX-1:0] ctx_info_i,
+    input logic       [NUM_QUEUES-1:0] head_valid_i,
+    input slot_meta_t                  slot_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic       [   NUM_CTX-1:0] occupied_i,
+
+    // Pick order: [i][j] set when i goes ahead of j
+    input  logic [     CTX_W-1:0]                 pass_last_i,
+    input  logic [   QUEUE_W-1:0]                 adm_last_i,
+    output logic [   NUM_CTX-1:0][   NUM_CTX-1:0] ctx_ahead_o,
+    output logic [NUM_QUEUES-1:0][NUM_QUEUES-1:0] queue_ahead_o,
+    output logic [   NUM_CTX-1:0]                 ctx_urgent_o,
+    output logic [   TOKEN_W-1:0]                 tokens_o,
+
+    // Counter control and snapshot
+    input  logic                                  perf_snapshot_i,
+    input  logic                                  perf_clear_i,
+    output perf_t                                 perf_o,
+    output logic  [NUM_QUEUES-1:0][   PERF_W-1:0] charged_o,
+    output logic  [NUM_QUEUES-1:0][DEFICIT_W-1:0] deficit_o
+);
+
+  // ---------------------------------------------------------------------------
+  // Sizes
+  // ---------------------------------------------------------------------------
+  localparam int unsigned QIDX_W = clog2_min1(NUM_QUEUES);
+  localparam int unsigned LEVEL_W = TOKEN_W + TOKEN_FRAC;
+  localparam int unsigned BUCKET_W = LEVEL_W + 2;
+
+  localparam logic [QIDX_W-1:0] LAST_QUEUE = QIDX_W'(NUM_QUEUES - 1);
+  localparam logic signed [KEY_W-1:0] KEY_MAX = {1'b0, {(KEY_W - 1) {1'b1}}};
+  localparam logic signed [KEY_W-1:0] KEY_MIN = {1'b1, {(KEY_W - 1) {1'b0}}};
+  localparam logic signed [BUCKET_W-1:0] ONE_TOKEN = BUCKET_W'(1 << TOKEN_FRAC);
+
+  if (NUM_QUEUES < 2 || NUM_QUEUES > MAX_QUEUES || NUM_CTX > MAX_CTX) begin : g_param_check
+    $error("qld_share: NUM_QUEUES must be 2 to 16 and NUM_CTX at most 8");
+  end
+
+  // Ordering of two requesters: larger key first, then the one that comes
+  // sooner after the last winner in round-robin order
+  function automatic logic ahead(input logic [KEY_W:0] prio_a, input logic [KEY_W:0] prio_b,
+                                 input logic [QUEUE_W-1:0] rank_a,
+                                 input logic [QUEUE_W-1:0] rank_b);
+    logic signed [KEY_W-1:0] key_a;
+    logic signed [KEY_W-1:0] key_b;
+    key_a = prio_a[KEY_W-1:0];
+    key_b = prio_b[KEY_W-1:0];
+    if (prio_a[KEY_W] != prio_b[KEY_W]) begin
+      return prio_a[KEY_W];
+    end
+    if (key_a != key_b) begin
+      return key_a > key_b;
+    end
+    return rank_a < rank_b;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Charges and backlog
+  // ---------------------------------------------------------------------------
+  // Every issued slot is charged to the queue of its context. A queue is
+  // backlogged while its head waits in an enabled queue or one of its jobs
+  // is admitted and not yet decided.
+  logic [   QUEUE_W-1:0] issue_queue;
+  logic                  issue_latency;
+  logic [NUM_QUEUES-1:0] backlog;
+
+  always_comb begin
+    issue_queue   = '0;
+    issue_latency = 1'b0;
+    for (int c = 0; c < NUM_CTX; c++) begin
+      if (slot_i.tag.ctx == CTX_W'(c)) begin
+        issue_queue   = ctx_info_i[c].queue;
+        issue_latency = ctx_info_i[c].latency;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      backlog[q] = head_valid_i[q] && queue_cfg_i[q].enable;
+      for (int c = 0; c < NUM_CTX; c++) begin
+        if (ctx_info_i[c].queue == QUEUE_W'(q) && (ctx_info_i[c].state == CTX_LOADING
+            || ctx_info_i[c].state == CTX_READY || ctx_info_i[c].state == CTX_DECODING)) begin
+          backlog[q] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Event register
+  // ---------------------------------------------------------------------------
+  logic                  ev_issue_q;
+  logic [   QUEUE_W-1:0] ev_queue_q;
+  logic                  ev_latency_q;
+  logic                  ev_occ1_q;
+  logic                  ev_occ2_q;
+  logic [NUM_QUEUES-1:0] backlog_q;
+  logic [NUM_QUEUES-1:0] backlog_prev_q;
+  logic                  occ_any;
+  logic                  occ_many;
+
+  assign occ_any  = |occupied_i;
+  assign occ_many = |(occupied_i & (occupied_i - 1'b1));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ev_issue_q     <= 1'b0;
+      ev_queue_q     <= '0;
+      ev_latency_q   <= 1'b0;
+      ev_occ1_q      <= 1'b0;
+      ev_occ2_q      <= 1'b0;
+      backlog_q      <= '0;
+      backlog_prev_q <= '0;
+    end else begin
+      ev_issue_q     <= slot_i.valid;
+      ev_queue_q     <= issue_queue;
+      ev_latency_q   <= slot_i.valid && issue_latency;
+      ev_occ1_q      <= occ_any && !occ_many;
+      ev_occ2_q      <= occ_many;
+      backlog_q      <= backlog;
+      backlog_prev_q <= backlog_q;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Credit per round
+  // ---------------------------------------------------------------------------
+  // weight x QUANTUM is recomputed for one queue per cycle through one shared
+  // multiplier, so a configuration write takes effect within NUM_QUEUES + 2
+  // cycles. The reset values match the reset weight and quantum.
+  logic [    QIDX_W-1:0]               credit_next_q;
+  logic [    QIDX_W-1:0]               mul_queue_q;
+  logic [  WEIGHT_W-1:0]               mul_weight_q;
+  logic [ QUANTUM_W-1:0]               mul_quantum_q;
+  logic [NUM_QUEUES-1:0][CREDIT_W-1:0] credit_q;
+  logic [  WEIGHT_W-1:0]               next_weight;
+
+  always_comb begin
+    next_weight = '0;
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      if (credit_next_q == QIDX_W'(q)) begin
+        next_weight = queue_cfg_i[q].weight;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      credit_next_q <= '0;
+      mul_queue_q   <= '0;
+      mul_weight_q  <= WEIGHT_W'(1);
+      mul_quantum_q <= QUANTUM_RESET;
+      credit_q      <= {NUM_QUEUES{CREDIT_W'(QUANTUM_RESET)}};
+    end else begin
+      credit_next_q <= (credit_next_q == LAST_QUEUE) ? '0 : credit_next_q + 1'b1;
+      mul_queue_q   <= credit_next_q;
+      mul_weight_q  <= next_weight;
+      mul_quantum_q <= sched_cfg_i.quantum;
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        if (mul_queue_q == QIDX_W'(q)) begin
+          credit_q[q] <= CREDIT_W'(mul_weight_q) * CREDIT_W'(mul_quantum_q);
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Rounds
+  // ---------------------------------------------------------------------------
+  // A round is decided one cycle ahead and its credits are registered, so the
+  // deficits and the granted total take them in the same cycle. The check
+  // sees the deficits before the credits land, so a round never follows a
+  // round directly.
+  logic [NUM_QUEUES-1:0][DEFICIT_W-1:0] deficit_q;
+  logic [NUM_QUEUES-1:0]                positive;
+  logic [NUM_QUEUES-1:0]                leave;
+  logic                                 round_next;
+  logic                                 round_q;
+  logic [NUM_QUEUES-1:0][ CREDIT_W-1:0] gain_q;
+
+  for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_positive
+    assign positive[q] = !deficit_q[q][DEFICIT_W-1] && (deficit_q[q] != '0);
+  end
+
+  assign leave      = backlog_prev_q & ~backlog_q;
+  assign round_next = (backlog_q != '0) && ((backlog_q & positive) == '0) && !round_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      round_q <= 1'b0;
+      gain_q  <= '0;
+    end else begin
+      round_q <= round_next;
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        gain_q[q] <= (round_next && backlog[q]) ? credit_q[q] : '0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Deficits
+  // ---------------------------------------------------------------------------
+  // A queue credited in a round is backlogged in that cycle, so a credit and
+  // a forfeit never meet on one queue.
+  logic [NUM_QUEUES-1:0][DEFICIT_W-1:0] deficit_d;
+  logic [NUM_QUEUES-1:0][DEFICIT_W-1:0] forfeit_amount;
+  logic [NUM_QUEUES-1:0]                forfeit;
+  logic [NUM_QUEUES-1:0]                charge;
+
+  always_comb begin
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      charge[q] = ev_issue_q && (ev_queue_q == QUEUE_W'(q));
+      forfeit[q] = leave[q] && positive[q];
+      forfeit_amount[q] = forfeit[q] ? deficit_q[q] : '0;
+      deficit_d[q]      = (forfeit[q] ? '0 : deficit_q[q]) + DEFICIT_W'(gain_q[q])
+                          - DEFICIT_W'(charge[q]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      deficit_q <= '0;
+    end else begin
+      deficit_q <= deficit_d;
+    end
+  end
+
+  // Keys for the picks, saturated to KEY_W
+  logic [NUM_QUEUES-1:0][KEY_W-1:0] key_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      key_q <= '0;
+    end else begin
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        if (deficit_q[q][DEFICIT_W-1:KEY_W-1] == '0 || deficit_q[q][DEFICIT_W-1:KEY_W-1] == '1)
+        begin
+          key_q[q] <= deficit_q[q][KEY_W-1:0];
+        end else begin
+          key_q[q] <= deficit_q[q][DEFICIT_W-1] ? KEY_MIN : KEY_MAX;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Pick order
+  // ---------------------------------------------------------------------------
+  // Every pair of requesters is compared one cycle ahead and the outcome is
+  // registered, so a pick is only an AND over the candidates. Keys and
+  // tokens are a few cycles old by then, which only delays a change of order.
+  // A context's priority is its latency class while the bucket holds a pass
+  // of its code, then the key of its queue.
+  logic [   NUM_CTX-1:0][       KEY_W:0] ctx_prio_q;
+  logic [   NUM_CTX-1:0][   NUM_CTX-1:0] ctx_ahead_q;
+  logic [NUM_QUEUES-1:0][NUM_QUEUES-1:0] queue_ahead_q;
+  logic [NUM_QUEUES-1:0][       KEY_W:0] queue_prio;
+
+  for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_queue_prio
+    assign queue_prio[q] = {1'b0, key_q[q]};
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ctx_prio_q <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CTX; c++) begin
+        ctx_prio_q[c][KEY_W] <= ctx_info_i[c].latency
+            && (tokens_o >= TOKEN_W'(code_cfg_i[ctx_info_i[c].code].slots));
+        ctx_prio_q[c][KEY_W-1:0] <= '0;
+        for (int q = 0; q < NUM_QUEUES; q++) begin
+          if (ctx_info_i[c].queue == QUEUE_W'(q)) begin
+            ctx_prio_q[c][KEY_W-1:0] <= key_q[q];
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ctx_ahead_q   <= '0;
+      queue_ahead_q <= '0;
+    end else begin
+      for (int i = 0; i < NUM_CTX; i++) begin
+        for (int j = 0; j < NUM_CTX; j++) begin
+          ctx_ahead_q[i][j] <= ahead(
+              ctx_prio_q[i],
+              ctx_prio_q[j],
+              QUEUE_W'(CTX_W'(i) - pass_last_i - 1'b1),
+              QUEUE_W'(CTX_W'(j) - pass_last_i - 1'b1)
+          );
+        end
+      end
+      for (int i = 0; i < NUM_QUEUES; i++) begin
+        for (int j = 0; j < NUM_QUEUES; j++) begin
+          queue_ahead_q[i][j] <= ahead(
+              queue_prio[i],
+              queue_prio[j],
+              QUEUE_W'(i) - adm_last_i - 1'b1,
+              QUEUE_W'(j) - adm_last_i - 1'b1
+          );
+        end
+      end
+    end
+  end
+
+  assign ctx_ahead_o   = ctx_ahead_q;
+  assign queue_ahead_o = queue_ahead_q;
+
+  for (genvar c = 0; c < NUM_CTX; c++) begin : g_urgent
+    assign ctx_urgent_o[c] = ctx_prio_q[c][KEY_W];
+  end
+
+  // ---------------------------------------------------------------------------
+  // Credit totals
+  // ---------------------------------------------------------------------------
+  // The granted and forfeited totals take up to NUM_QUEUES terms a cycle. They
+  // are kept in carry-save form, a sum word and a carry word, so each cycle is
+  // only a tree of 3:2 compressors with no carry chain. Word 0 of every term
+  // is the granted total and word 1 the forfeited total.
+  typedef logic [1:0][PERF_W-1:0] pair_t;
+
+  function automatic int unsigned csa_terms(int unsigned level);
+    int unsigned count;
+    count = NUM_QUEUES + 2;
+    for (int l = 0; l < 8; l++) begin
+      if (l < int'(level)) begin
+        count = (count / 3) * 2 + (count % 3);
+      end
+    end
+    return count;
+  endfunction
+
+  function automatic int unsigned csa_levels();
+    int unsigned levels;
+    levels = 0;
+    for (int l = 0; l < 8; l++) begin
+      if (csa_terms(l) > 2) begin
+        levels = l + 1;
+      end
+    end
+    return levels;
+  endfunction
+
+  localparam int unsigned CSA_LEVELS = csa_levels();
+
+  pair_t total_sum_q;
+  pair_t total_carry_q;
+
+  for (genvar l = 0; l <= CSA_LEVELS; l++) begin : g_csa
+    localparam int unsigned TERMS = csa_terms(l);
+    pair_t [TERMS-1:0] terms;
+
+    if (l == 0) begin : g_input
+      assign terms[0] = total_sum_q;
+      assign terms[1] = total_carry_q;
+      for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_term
+        assign terms[q+2][0] = PERF_W'(gain_q[q]);
+        assign terms[q+2][1] = forfeit_amount[q];
+      end
+    end else begin : g_compress
+      localparam int unsigned ABOVE = csa_terms(l - 1);
+      for (genvar k = 0; k < ABOVE / 3; k++) begin : g_triple
+        for (genvar w = 0; w < 2; w++) begin : g_word
+          logic [PERF_W-1:0] a;
+          logic [PERF_W-1:0] b;
+          logic [PERF_W-1:0] c;
+          logic [PERF_W-2:0] majority;
+          assign a = g_csa[l-1].terms[3*k][w];
+          assign b = g_csa[l-1].terms[3*k+1][w];
+          assign c = g_csa[l-1].terms[3*k+2][w];
+          assign majority = (a[PERF_W-2:0] & b[PERF_W-2:0])
+                            | (c[PERF_W-2:0] & (a[PERF_W-2:0] | b[PERF_W-2:0]));
+          assign terms[2*k][w] = a ^ b ^ c;
+          assign terms[2*k+1][w] = {majority, 1'b0};
+        end
+      end
+      for (genvar k = 0; k < ABOVE % 3; k++) begin : g_pass
+        assign terms[2*(ABOVE/3)+k] = g_csa[l-1].terms[3*(ABOVE/3)+k];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      total_sum_q   <= '0;
+      total_carry_q <= '0;
+    end else begin
+      total_sum_q   <= g_csa[CSA_LEVELS].terms[0];
+      total_carry_q <= g_csa[CSA_LEVELS].terms[1];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Token bucket
+  // ---------------------------------------------------------------------------
+  // The level is kept in 1/256 slot. Refill and cap come first, then the
+  // debit of a latency-class slot, with both outcomes formed in parallel. A
+  // new depth fills the bucket, so latency work has its burst from the start.
+  logic        [ TOKEN_W-1:0] depth_q;
+  logic        [ LEVEL_W-1:0] level_q;
+  logic        [ LEVEL_W-1:0] level_d;
+  logic        [ LEVEL_W-1:0] cap;
+  logic        [   LEVEL_W:0] refill;
+  logic signed [BUCKET_W-1:0] refill_debit;
+  logic signed [BUCKET_W-1:0] cap_debit;
+  logic signed [BUCKET_W-1:0] debit_min;
+
+  assign cap          = {sched_cfg_i.bucket_depth, TOKEN_FRAC'(0)};
+  assign refill       = {1'b0, level_q} + (LEVEL_W + 1)'(sched_cfg_i.bucket_rate);
+  assign refill_debit = BUCKET_W'(refill) - ONE_TOKEN;
+  assign cap_debit    = BUCKET_W'(cap) - ONE_TOKEN;
+  assign debit_min    = (refill_debit > cap_debit) ? cap_debit : refill_debit;
+
+  always_comb begin
+    if (sched_cfg_i.bucket_depth != depth_q) begin
+      level_d = cap;
+    end else if (ev_latency_q) begin
+      level_d = (debit_min < 0) ? '0 : LEVEL_W'(debit_min);
+    end else begin
+      level_d = (refill > (LEVEL_W + 1)'(cap)) ? cap : LEVEL_W'(refill);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      depth_q <= '0;
+      level_q <= '0;
+    end else begin
+      depth_q <= sched_cfg_i.bucket_depth;
+      level_q <= level_d;
+    end
+  end
+
+  assign tokens_o = level_q[LEVEL_W-1:TOKEN_FRAC];
+
+  // ---------------------------------------------------------------------------
+  // Performance counters and snapshot
+  // ---------------------------------------------------------------------------
+  // Clear leaves the credit totals, the charged counts and the deficits alone,
+  // so the conservation identity holds in every snapshot.
+  perf_t                                 count_q;
+  perf_t                                 count_now;
+  perf_t                                 snap_q;
+  logic  [NUM_QUEUES-1:0][   PERF_W-1:0] charged_q;
+  logic  [NUM_QUEUES-1:0][   PERF_W-1:0] charged_snap_q;
+  logic  [NUM_QUEUES-1:0][DEFICIT_W-1:0] deficit_snap_q;
+
+  logic  [    PERF_W-1:0]                granted;
+  logic  [    PERF_W-1:0]                forfeited;
+
+  assign granted   = total_sum_q[0] + total_carry_q[0];
+  assign forfeited = total_sum_q[1] + total_carry_q[1];
+
+  always_comb begin
+    count_now         = count_q;
+    count_now.granted = granted;
+    count_now.forfeit = forfeited;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      count_q   <= '0;
+      charged_q <= '0;
+    end else begin
+      if (perf_clear_i) begin
+        count_q <= '0;
+      end else begin
+        count_q.cycles     <= count_q.cycles + 1'b1;
+        count_q.issue      <= count_q.issue + PERF_W'(ev_issue_q);
+        count_q.occ1       <= count_q.occ1 + PERF_W'(ev_occ1_q);
+        count_q.occ1_issue <= count_q.occ1_issue + PERF_W'(ev_occ1_q && ev_issue_q);
+        count_q.occ2       <= count_q.occ2 + PERF_W'(ev_occ2_q);
+        count_q.occ2_issue <= count_q.occ2_issue + PERF_W'(ev_occ2_q && ev_issue_q);
+      end
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        charged_q[q] <= charged_q[q] + PERF_W'(charge[q]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      snap_q         <= '0;
+      charged_snap_q <= '0;
+      deficit_snap_q <= '0;
+    end else if (perf_snapshot_i) begin
+      snap_q         <= count_now;
+      charged_snap_q <= charged_q;
+      deficit_snap_q <= deficit_q;
+    end
+  end
+
+  assign perf_o    = snap_q;
+  assign charged_o = charged_snap_q;
+  assign deficit_o = deficit_snap_q;
+
+  // ---------------------------------------------------------------------------
+  // Checks
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  // Exact totals summed in the cycle of each event
+  logic [    PERF_W-1:0] exact_granted_q;
+  logic [    PERF_W-1:0] exact_forfeited_q;
+  logic [    PERF_W-1:0] exact_charged_q;
+  logic [    PERF_W-1:0] deficit_sum;
+  logic [    PERF_W-1:0] charged_sum;
+  logic [    PERF_W-1:0] step_granted;
+  logic [    PERF_W-1:0] step_forfeited;
+  logic [NUM_QUEUES-1:0] positive_small;
+  logic [NUM_QUEUES-1:0] credited;
+
+  always_comb begin
+    deficit_sum    = '0;
+    charged_sum    = '0;
+    step_granted   = '0;
+    step_forfeited = '0;
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      deficit_sum       = deficit_sum + deficit_q[q];
+      charged_sum       = charged_sum + charged_q[q];
+      step_granted      = step_granted + PERF_W'(gain_q[q]);
+      step_forfeited    = step_forfeited + forfeit_amount[q];
+      positive_small[q] = !positive[q] || (deficit_q[q] < DEFICIT_W'(1 << CREDIT_W));
+      credited[q]       = (gain_q[q] != '0);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      exact_granted_q   <= '0;
+      exact_forfeited_q <= '0;
+      exact_charged_q   <= '0;
+    end else begin
+      exact_granted_q   <= exact_granted_q + step_granted;
+      exact_forfeited_q <= exact_forfeited_q + step_forfeited;
+      exact_charged_q   <= exact_charged_q + PERF_W'(ev_issue_q);
+    end
+  end
+
+  `QLD_ASSERT(a_credit_conserved, granted == charged_sum + forfeited + deficit_sum)
+  `QLD_ASSERT(a_charged_total, charged_sum == exact_charged_q)
+  `QLD_ASSERT(a_granted_total, granted == exact_granted_q)
+  `QLD_ASSERT(a_forfeited_total, forfeited == exact_forfeited_q)
+  `QLD_ASSERT(a_positive_bound, &positive_small)
+  `QLD_ASSERT(a_round_spacing, round_q |=> !round_q)
+  `QLD_ASSERT(a_credit_in_round, credited != '0 |-> round_q)
+  `QLD_ASSERT(a_credit_backlogged, (credited & ~backlog_q) == '0)
+  `QLD_ASSERT(a_forfeit_apart, (forfeit & credited) == '0)
+  `QLD_ASSERT(a_bucket_cap, level_q <= cap || sched_cfg_i.bucket_depth != depth_q)
+  `QLD_ASSERT_KNOWN(a_order_known, {ctx_ahead_o, queue_ahead_o})
+  `QLD_ASSERT_KNOWN(a_tokens_known, tokens_o)
+  `QLD_COVER(c_round, round_q)
+  `QLD_COVER(c_forfeit, |forfeit)
+  `QLD_COVER(c_bucket_empty_debit, ev_latency_q && level_q < LEVEL_W'(ONE_TOKEN))
+  `QLD_COVER(c_bucket_full, level_q == cap && cap != '0)
+  `QLD_COVER(c_bucket_refill, sched_cfg_i.bucket_depth != depth_q)
+`endif
+
+endmodule
