@@ -61,5 +61,7 @@ elab-%:
 # -----------------------------------------------------------------------------
 # Tests
 # -----------------------------------------------------------------------------
+# The harness builds are made in parallel first, then every test runs in turn
 test:
+	$(MAKE) --no-print-directory -j$(JOBS) sim-all
 	bash dv/run_tests.sh $(UNIT_TESTS) $(TOP_TESTS)

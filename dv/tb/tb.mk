@@ -220,21 +220,20 @@ TARGET_ARGS_latency-hard := --code r889.qct --queues 4 --latency-queues 3 --queu
                             --latency-gap 200:2500 --bucket-rate 128 --bucket-depth 4096 \
                             --latency-target --perf --name hard-bulk --seed 127
 
-# CI-sized versions on the z64c3 build, in TOP_TESTS once the counters,
-# the fair scheduler and the token bucket are built
+# CI-sized versions of the target scenarios on the z64c3 build
 TOP_PENDING  :=
 
-TOP_PENDING  += util
+TOP_NAMES    += util
 TOP_BIN_util         := $(TB_SIM_Z64C3)
 TOP_ARGS_util        := --code r889_z64.qct --rber 1e-2 --iter-cap 30 --queues 4 --frames 16 --perf \
                         --name ci --seed 131
 
-TOP_PENDING  += share
+TOP_NAMES    += share
 TOP_BIN_share        := $(TB_SIM_Z64C3)
 TOP_ARGS_share       := --code r889_z64.qct --rber 4e-3 --queues 4 --weights 4,2,1,1 \
                         --queue-jobs 64,32,16,16 --share-window 20000 --name ci --seed 137
 
-TOP_PENDING  += latency
+TOP_NAMES    += latency
 TOP_BIN_latency      := $(TB_SIM_Z64C3)
 TOP_ARGS_latency     := --code r889_z64.qct --queues 3 --latency-queues 2 --queue-jobs 6,8,20 \
                         --queue-rber 2e-2,7.5e-3,4e-3 --queue-cap 60,60,20 --latency-gap 200:2500 \
