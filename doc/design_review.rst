@@ -12,45 +12,55 @@ reading of the plan. A row whose cover is not yet built says so.
 
 .. table:: Table 1. Review findings
 
-   ===  ==========================================================  ========  ==========================================================  ==========================================
-   #    Failing case                                                Severity  Fix                                                         Cover
-   ===  ==========================================================  ========  ==========================================================  ==========================================
-   1    Two contexts alternate and the staged pick is the one       High      Bank moves and the four ownership rules of the              top-alternate2, top-rotate3, top-rotate4,
-        bank S already holds, so drain and restore meet in one                microarchitecture, section 4.2. The scheduler tracks        top-mixcode, unit-cnu
-        save RAM. A short pass ends while S still drains. A                   where each context's newest state lives
-        context that only ran against itself is restored from a
-        stale save RAM
-   2    A job ends at a context switch and its context is           High      A job's end cancels its drain or restore and clears S.      top-rotate4 (re-admission after terminal
-        re-admitted while the drain still writes. An abort hits               A context is freed only when nothing in flight carries      results at switches). Aborts are not
-        the staged context, which never completes                             its tag                                                     built yet
-   3    A chased plane ends early and the pass stalls, a missing    High      Load tags with generations, self-describing beats,          Not built yet (chasing and input
-        TLAST drops the next job's packet, or stale beats land in             absorb by count, load timeout, failed loads release the     checks)
-        a retried job                                                         chasing pass, pass 0 reads no sign word
-   4    A ninth descriptor for a full queue blocks every other      High      Per-queue full vector, desc_ready_o low only for a full     top-team (source uses the vector),
-        queue on the descriptor port                                          queue                                                       top-fullqueue
-   5    A code or LLR table is rewritten while a job uses it        High      Code-slot writes get PSLVERR while enabled. The LLR         Not built yet (in-use counts and
-                                                                              table is copied into the context at admission               table-rewrite test)
-   6    A bulk packet or a long soft load delays a latency job      High      Tagged segments of up to 16 beats on both streams,          Not built yet (latency scenario)
-        past its limit                                                        latency work first at segment boundaries
-   7    Weight-1 queues of the team's run are owed under four       High      None. Slots are charged exactly and picks follow the        Not built yet (fair-share run)
-        passes per window, so pass and admission granularity                 deficits, and the run reports the real figures
-        alone exceed 10%
-   8    "Occupied" is undefined, and a 16-cycle turnaround gives    High      Occupied runs from the first pass to the final decision.    Not built yet (utilization counters)
-        exactly 90% with one context                                          Turnaround at most 14 cycles
-   9    Slot-addressed sign RAM exceeds the 455 Kbit budget         High      Sign RAM per lane addressed by circulant, two banks         Not built yet (make synth report)
-                                                                              chosen by the code compiler
-   10   Layout at Z = 64 cannot route in an hour                    High      Layout runs at Z = 16, MAX_ROWS = 8, NUM_CTX = 2            lint-layout, elab-layout, top-layout
-   11   A queue whose last job is decoding gets no credit, so its   High      Not built yet. A queue counts as backlogged for credit      Not built yet (fair-share tests)
-        job waits behind backlogged queues while holding a                    while it has a waiting descriptor or a job still to
-        context                                                               decode, and an idle queue forfeits only positive credit
-   12   Latency queues take every shared context and bulk work      High      While a bulk queue has a waiting descriptor, latency        top-latency-admit
-        is never admitted                                                     jobs are admitted only to the reserved context
-   13   A chased load pauses and the pipeline issues bubbles for    High      Not built yet. A chased pass that starves is abandoned      Not built yet (chasing tests)
-        every queue                                                           and rerun once the load completes
-   14   A latency pass 0 overrides the staged context while S       High      S is always drained after it takes B, so its contents are   Not built yet (latency scenario)
-        holds that context's only state                                       saved before S is reused, and every candidate obeys
-                                                                              rule 3
-   15   Row-to-lane mapping by row mod 4 cannot store every code    Medium    None yet. Listed in the known issues                        unit-model (compiler refusal)
-        of the specified limits (a weight-4 column in rows 0, 4,
-        8 and 12)
-   ===  ==========================================================  ========  ==========================================================  ==========================================
+   ===  ==============================================  ========  ==============================================  ========================================
+   #    Failing case                                    Severity  Fix                                             Cover
+   ===  ==============================================  ========  ==============================================  ========================================
+   1    Two contexts alternate and the staged pick is   High      Bank moves and the four ownership rules of the  top-z64-two-ctx, top-rotate3, top-
+        the one bank S already holds, so drain and                microarchitecture, section 4.2. The scheduler   rotate4, top-short-mix, unit-cnu, unit-
+        restore meet in one save RAM. A short pass                tracks where each context's newest state lives  sched
+        ends while S still drains. A context that only
+        ran against itself is restored from a stale
+        save RAM
+   2    A job ends at a context switch and its context  High      A job's end cancels its drain or restore and    top-rotate4 (terminal results at
+        is re-admitted while the drain still writes.              clears S. A context is freed only when nothing  switches, re-admission). Aborts are not
+        An abort hits the staged context, which never             in flight carries its tag                       built yet
+        completes
+   3    A chased plane ends early and the pass stalls,  High      Load tags with generations, self-describing     Load tags: top-z64-reset (stale beats
+        a missing TLAST drops the next job's packet,              beats, absorb by count, load timeout, failed    after reset). Input checks are not built
+        or stale beats land in a retried job                      loads release the chasing pass, pass 0 reads    yet
+                                                                  no sign word
+   4    A ninth descriptor for a full queue blocks      High      Per-queue full vector, desc_ready_o low only    top-team (the source uses the vector),
+        every other queue on the descriptor port                  for a full queue                                top-fullqueue
+   5    A code or LLR table is rewritten while a job    High      Code-slot writes get PSLVERR while the slot is  top-regs (PSLVERR). In-use counts and
+        uses it                                                   enabled. The LLR table is copied into the       the rewrite test are not built yet
+                                                                  context at admission
+   6    A bulk packet or a long soft load delays a      High      Tagged segments of up to 16 beats on both       top-latency, make target-latency (hard
+        latency job past its limit                                streams, latency work first at segment          bulk jobs, soft jobs not built yet)
+                                                                  boundaries
+   7    Weight-1 queues of the team's run are owed      High      None. Slots are charged exactly and picks       top-share, make target-share. The miss
+        under four passes per window, so pass and                 follow the deficits, and the run reports the    is listed in the known issues
+        admission granularity alone exceed 10%                    real figures
+   8    "Occupied" is undefined, and a 16-cycle         High      Occupied runs from the first slot of the first  top-util, make target-util
+        turnaround gives exactly 90% with one context             pass to the final decision. Turnaround at most
+                                                                  14 cycles
+   9    Slot-addressed sign RAM exceeds the 455 Kbit    High      Sign RAM per lane addressed by circulant, in    unit-model (bank rule). The make synth
+        budget                                                    two banks chosen by the code compiler           report has not completed
+   10   Layout at Z = 64 cannot route in an hour        High      Layout runs at Z = 16, MAX_ROWS = 8, NUM_CTX =  lint-layout, elab-layout, top-layout,
+                                                                  2                                               make synth-layout
+   11   A queue whose last job is decoding gets no      High      A queue counts as backlogged while it has a     unit-sched (backlog and forfeit rules
+        credit, so its job waits behind backlogged                waiting descriptor or a job not yet decided,    against its reference)
+        queues while holding a context                            and an idle queue forfeits only positive
+                                                                  credit
+   12   Latency queues take every shared context and    High      While a bulk queue has a waiting descriptor,    top-latency-admit, unit-sched
+        bulk work is never admitted                               latency jobs are admitted only to the reserved
+                                                                  context
+   13   A chased load pauses and the pipeline issues    High      A chased pass that issues 32 bubbles in a row   unit-sched (chase rules). A top-level
+        bubbles for every queue                                   is abandoned and rerun once the load            source pause test is not written yet
+                                                                  completes. Bulk jobs never chase
+   14   A latency pass 0 overrides the staged context   High      S is always drained after it takes B, so its    unit-cnu (drain after every take), unit-
+        while S holds that context's only state                   contents are saved before S is reused, and      sched (bank-S ownership)
+                                                                  every candidate obeys rule 3
+   15   Row-to-lane mapping by row mod 4 cannot store   Medium    None yet. Listed in the known issues            unit-model (the compiler refuses such a
+        every code of the specified limits (a weight-4                                                            column)
+        column in rows 0, 4, 8 and 12)
+   ===  ==============================================  ========  ==============================================  ========================================

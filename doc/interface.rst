@@ -304,38 +304,38 @@ or more wait states.
 
 .. table:: Table 9. Register map
 
-   ===============================  ============  ======  =====================================
-   Address                          Name          Access  Fields
-   ===============================  ============  ======  =====================================
-   0x0000                           ID            RO      0x514C_4401
-   0x0004                           BUILD         RO      Build parameters (Table 10)
-   0x0008                           CTX_BUSY      RO      Bit x set while context x is not free
-   0x0020                           QUANTUM       RW      [15:0] slots credited per weight unit and round (reset 64)
-   0x0024                           BUCKET_RATE   RW      [15:0] token refill in 1/256 slot per cycle (reset 0)
-   0x0028                           BUCKET_DEPTH  RW      [15:0] token bucket depth in slots (reset 0)
-   0x002C                           BUCKET_LEVEL  RO      [15:0] whole tokens in the bucket
-   0x0030                           STALL_PASSES  RW      [7:0] stall limit in passes, 0 disables (reset 0)
-   0x0034                           LOAD_TIMEOUT  RW      [19:0] cycles without a beat while loading (reset 65,536)
-   0x0800                           PERF_CTRL     RW      [0] snapshot, [1] clear (Table 13), reads 0
-   0x0804                           PERF_CYCLES   RO      Cycles
-   0x0808                           PERF_ISSUE    RO      Cycles that issued a slot
-   0x080C                           PERF_OCC1     RO      Cycles with exactly one context occupied
-   0x0810                           PERF_OCC1_ISS RO      Of those, cycles that issued a slot
-   0x0814                           PERF_OCC2     RO      Cycles with two or more contexts occupied
-   0x0818                           PERF_OCC2_ISS RO      Of those, cycles that issued a slot
-   0x081C                           PERF_GRANTED  RO      Credit granted to all queues, in slots
-   0x0820                           PERF_FORFEIT  RO      Credit forfeited by all queues, in slots
-   0x0840 + 4q                      PERF_CHARGED  RO      Slots charged to queue q
-   0x0880 + 4q                      QUEUE_DEFICIT RO      Deficit of queue q in slots, signed
-   0x0100 + 4q                      QUEUE_CFG     RW      Queue q configuration (Table 11)
-   0x0140 + 4q                      QUEUE_LEVEL   RO      [3:0] descriptors waiting in queue q
-   0x0200 + 4t                      LLR_TABLE     RW      Entry e of table t in bits 4e+3:4e
-   0x0300 + 32k                     CODE_CTRL     RW      [0] enable, [1] full output, of code slot k
-   0x0304 + 32k                     CODE_GEOM     RW      [4:0] rows, [15:8] cols, [23:16] data_cols
-   0x0308 + 32k                     CODE_SLOTS    RW      [8:0] number of issue slots (1 to 256)
-   0x030C + 32k                     CODE_ARITH    RW      [4:0] offset O, [12:8] v2c limit L
-   0x4000 + 0x2000k + 32s + 4w      CODE_TABLE    RW      Word w (0 to 4) of slot s of code slot k
-   ===============================  ============  ======  =====================================
+   ===============================  ==============  ======  ============================================================
+   Address                          Name            Access  Fields
+   ===============================  ==============  ======  ============================================================
+   0x0000                           ID              RO      0x514C_4401
+   0x0004                           BUILD           RO      Build parameters (Table 10)
+   0x0008                           CTX_BUSY        RO      Bit x set while context x is not free
+   0x0020                           QUANTUM         RW      [15:0] slots credited per weight unit and round (reset 64)
+   0x0024                           BUCKET_RATE     RW      [15:0] token refill in 1/256 slot per cycle (reset 0)
+   0x0028                           BUCKET_DEPTH    RW      [15:0] token bucket depth in slots (reset 0)
+   0x002C                           BUCKET_LEVEL    RO      [15:0] whole tokens in the bucket
+   0x0030                           STALL_PASSES    RW      [7:0] stall limit in passes, 0 disables (reset 0)
+   0x0034                           LOAD_TIMEOUT    RW      [19:0] cycles without a beat while loading (reset 65,536)
+   0x0100 + 4q                      QUEUE_CFG       RW      Queue q configuration (Table 11)
+   0x0140 + 4q                      QUEUE_LEVEL     RO      [3:0] descriptors waiting in queue q
+   0x0200 + 4t                      LLR_TABLE       RW      Entry e of table t in bits 4e+3:4e
+   0x0300 + 32k                     CODE_CTRL       RW      [0] enable, [1] full output, of code slot k
+   0x0304 + 32k                     CODE_GEOM       RW      [4:0] rows, [15:8] cols, [23:16] data_cols
+   0x0308 + 32k                     CODE_SLOTS      RW      [8:0] number of issue slots (1 to 256)
+   0x030C + 32k                     CODE_ARITH      RW      [4:0] offset O, [12:8] v2c limit L
+   0x0800                           PERF_CTRL       RW      [0] snapshot, [1] clear (Table 13), reads 0
+   0x0804                           PERF_CYCLES     RO      Cycles
+   0x0808                           PERF_ISSUE      RO      Cycles that issued a slot
+   0x080C                           PERF_OCC1       RO      Cycles with exactly one context occupied
+   0x0810                           PERF_OCC1_ISS   RO      Of those, cycles that issued a slot
+   0x0814                           PERF_OCC2       RO      Cycles with two or more contexts occupied
+   0x0818                           PERF_OCC2_ISS   RO      Of those, cycles that issued a slot
+   0x081C                           PERF_GRANTED    RO      Credit granted to all queues, in slots
+   0x0820                           PERF_FORFEIT    RO      Credit forfeited by all queues, in slots
+   0x0840 + 4q                      PERF_CHARGED    RO      Slots charged to queue q
+   0x0880 + 4q                      QUEUE_DEFICIT   RO      Deficit of queue q in slots, signed
+   0x4000 + 0x2000k + 32s + 4w      CODE_TABLE      RW      Word w (0 to 4) of slot s of code slot k
+   ===============================  ==============  ======  ============================================================
 
 Queue registers (QUEUE_CFG, QUEUE_LEVEL, PERF_CHARGED and QUEUE_DEFICIT)
 exist for q below NUM_QUEUES. Bits of the offset and limit

@@ -1,6 +1,6 @@
-==========================
+===========================
 Quinebaug-LDPC Verification
-==========================
+===========================
 
 1. Approach
 ===========
@@ -74,8 +74,22 @@ dv/builds.mk. Table 2 lists them.
    top-z64-two-ctx      z64        Two contexts alternating for more than 60 passes each
    top-z64-random       z64        Random jobs, two codes, back-pressure
    top-z64-reset        z64        Resets in mid-traffic, access in the first cycle after
+   top-z64-error-free   z64        Error-free frames at Z = 64
+   top-latency-admit    z64        Latency jobs never hold every context while bulk waits
+   top-fullqueue        z64        A full queue blocks only itself, then resumes
+   top-z64c3-random     z64c3      Three contexts, seven queues
+   top-layout           layout     Layout size, Z = 16, MAX_ROWS = 8
+   top-z128-edge        z128       Shifts 0 and Z - 1, two-slot columns at Z = 128
    top-z128-random      z128       Eight contexts, 6-bit messages, 16 queues
+   top-util             z64c3      Issue-rate counters and occupancy
+   top-share            z64c3      Fair share over 20,000-cycle windows, credit conservation
+   top-latency          z64c3      Latency bound with bulk jobs at capped 60 iterations
+   unit-sched           several    Admission, deficits, bucket, bank S, chasing
    ===================  =========  ==========================================================
+
+The full target scenarios run outside CI as make target-util, target-share
+and target-latency, and make fer compares the model's soft-read FER with the
+sum-product reference (doc/fer.rst).
 
 4. Planned Cases
 ================
@@ -87,7 +101,6 @@ The cases of Table 3 are part of the plan for features that are not built yet.
    ============================================================  ==============================
    Case                                                          Feature
    ============================================================  ==============================
-   Queue with its last job decoding keeps its share of slots     Fair share
    A chased load pauses for 2,000 cycles while bulk work runs    Chasing
    Latency job arrives while two bulk contexts alternate         Latency class
    Malformed sense input under traffic                           Input checks

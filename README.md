@@ -34,10 +34,15 @@ bit for bit.
   hard-decision RAMs, sharing one pipeline through working banks F, B and S.
 - Sixteen queues of eight descriptors with per-queue order, a per-queue full
   vector on the descriptor port, and a reserved context for the latency class.
-- Tagged 256-bit AXI4-Stream input and output in segments of up to 16 beats.
+- Tagged 256-bit AXI4-Stream input and output in segments of up to 16 beats,
+  with latency-class packets first at segment boundaries.
+- Deficit-weighted fair share charged per issued slot, a token bucket for the
+  latency class, chasing of latency-class hard loads, and performance counters
+  that measure issue rate, occupancy and per-queue charges at the ports.
 
-Soft sensing, the stall stop, fair share, the token bucket, chasing, queue
-abort and input error handling are not built yet (doc/known_issues.rst).
+Soft sensing in the RTL, the stall stop, queue abort and sense input error
+handling are not built yet. The model already decodes soft reads and applies
+the stall rule. Every open item is listed in doc/known_issues.rst.
 
 ## Layout
 
@@ -70,8 +75,17 @@ make lint elab test
 
 ## Measured Results
 
-The figures below were measured by the named make targets or commands.
+Each figure below names the command or make target that measured it. Targets
+are the requirements' figures.
 
-| Figure | Result | Measured by |
-|---|---|---|
-| Team's run, 400 hard frames at RBER 4e-3 | 400 CORRECTED, every frame bit-exact against the model, 536,237 cycles | ./obj/qld_sim command above |
+| Figure | Result | Target | Measured by |
+|---|---|---|---|
+| Team's run, 400 hard frames at RBER 4e-3 | 400 CORRECTED, all bit-exact with the model, 535,924 cycles | bit-exact | ./obj/qld_sim command above |
+| Issue rate, two or more contexts occupied | 95.8% to 100% over the target scenarios | at least 90% | make target-util, target-share, target-latency |
+| Issue rate, one context decoding alone | 91.7% | 144 of 158 cycles, 91.1% (budget) | make target-util |
+| Latency-class hard job beside capped 60-iteration bulk jobs | 1,665 cycles at 7 iterations | 1,680 | make target-latency |
+| Fair share, team's run over 20,000-cycle windows | worst 459% off (weight-1 queue) | within 10% | make target-share (missed) |
+| RBER at FER 1e-2, soft3, model against sum-product | 1.794e-2 against 1.937e-2 (ratio 0.926) | within 8% | make fer |
+
+Full-size synthesis has not completed, so no timing or area figures are given
+yet.
