@@ -55,4 +55,7 @@ that are not built yet are listed too, because the requirements ask for them.
         timing figures exist at 450 MHz                   still running after more than an hour (make synth)
    17   An APB read of the table of an enabled code slot  The sequencer grants table access only between slot fetches
         can wait up to one pass (about 257 cycles)
+   18   No top-level test pauses a chased load, and none  The chase abandon rule and the bank-S rule behind these cases are
+        sends a latency job while two bulk contexts       covered by unit-sched and unit-cnu only
+        alternate
    ===  ================================================  ==================================================================
