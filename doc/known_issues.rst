@@ -51,8 +51,10 @@ that are not built yet are listed too, because the requirements ask for them.
         1.2e-2) holds no FER crossing                     to 2.05e-2
    15   make elab runs at the layout and z64 builds in    Yosys takes about nine minutes on qld_cnu alone at Z = 256, so the
         CI                                                default build is checked by make elab-default outside CI
-   16   The full-size synthesis has not completed, so no  The flow's technology mapping of the flat full-size design was
-        timing figures exist at 450 MHz                   still running after more than an hour (make synth)
+   16   make synth predates the fair-share logic, and     The full-size run took two hours on the tree before qld_share was
+        make pnr has not run on the design                added. The layout build synthesizes to 244,343 cells, far above
+                                                          the 40,000 cells that route here, so a smaller layout
+                                                          configuration or a unit-by-unit layout is needed
    17   An APB read of the table of an enabled code slot  The sequencer grants table access only between slot fetches
         can wait up to one pass (about 257 cycles)
    18   No top-level test pauses a chased load, and none  The chase abandon rule and the bank-S rule behind these cases are

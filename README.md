@@ -87,5 +87,8 @@ are the requirements' figures.
 | Fair share, team's run over 20,000-cycle windows | worst 459% off (weight-1 queue) | within 10% | make target-share (missed) |
 | RBER at FER 1e-2, soft3, model against sum-product | 1.794e-2 against 1.937e-2 (ratio 0.926) | within 8% | make fer |
 
-Full-size synthesis has not completed, so no timing or area figures are given
-yet.
+| Full-size synthesis at 450 MHz, before placement | 2,036,893 cells, worst WC setup slack +511 ps | no negative slack | make synth (doc/synthesis.rst) |
+| RAM per context | 461,824 logical bits, 720,896 in macros | about 455 Kbit | make synth |
+
+The synthesis figures predate the fair-share logic, and make pnr has not been
+run (doc/synthesis.rst).
