@@ -1,16 +1,23 @@
 # =============================================================================
-# mutants.mk : mutant runs from the mutant table
+# mutants.mk : mutant runs and proofs from the mutant table
 # =============================================================================
 
 MUTANT_TABLE := dv/mutants/mutants.tsv
 
-# Units whose own tests pass. A unit's rows join the mutants target here.
-MUTANT_UNITS ?= qld_cnu qld_perm qld_rotator qld_vnu
+# Units whose rows are all killed, proved equivalent or waived
+MUTANT_UNITS ?= qld_cnu qld_ctxmem qld_intake qld_llrmap qld_out qld_perm qld_rotator qld_sched \
+                qld_seq qld_vnu
 
-MUTANT_IDS   := $(shell awk -F'\t' -v units="$(MUTANT_UNITS)" \
+# Rows of the listed units, all of them or with one status
+mutant_rows   = $(shell awk -F'\t' -v units="$(MUTANT_UNITS)" -v status="$(1)" \
                   'BEGIN { n = split(units, list, " "); for (i = 1; i <= n; i++) keep["rtl/" list[i] ".sv"] = 1 } \
-                   !/^\#/ && $$1 != "id" && ($$2 in keep) { print $$1 }' $(MUTANT_TABLE))
-MUTANT_ALL   := $(shell awk -F'\t' '!/^\#/ && $$1 != "id" { print $$1 }' $(MUTANT_TABLE))
+                   !/^\#/ && $$1 != "id" && ($$2 in keep) && (status == "" || $$9 == status) { print $$1 }' \
+                  $(MUTANT_TABLE))
+
+MUTANT_IDS        := $(call mutant_rows,)
+MUTANT_KILLED     := $(call mutant_rows,killed)
+MUTANT_EQUIVALENT := $(call mutant_rows,equivalent)
+MUTANT_ALL        := $(shell awk -F'\t' '!/^\#/ && $$1 != "id" { print $$1 }' $(MUTANT_TABLE))
 
 # Executable that each test target runs
 MUTANT_BIN_unit-cnu  = $(CNU_DIR)/Vtb_cnu
@@ -18,12 +25,26 @@ MUTANT_BIN_unit-perm = $(PERM_DIR)/Vtb_perm
 MUTANT_BIN_unit-vnu  = $(VNU_DIR)/Vtb_vnu
 mutant_bin           = $(if $(filter top-%,$(1)),$(TOP_BIN_$(patsubst top-%,%,$(1))),$(MUTANT_BIN_$(1)))
 
-.PHONY: mutants mutant-print-bin $(addprefix mutant-,$(MUTANT_ALL))
+# Build of dv/builds.mk at which each unit is proved
+MUTANT_PROOF_BUILD         ?= z64
+MUTANT_PROOF_BUILD_qld_cnu ?= layout
+mutant_proof_build          = $(or $(MUTANT_PROOF_BUILD_$(basename $(notdir $(1)))),$(MUTANT_PROOF_BUILD))
+mutant_file                 = $(shell awk -F'\t' -v id="$(1)" '!/^\#/ && $$1 == id { print $$2 }' $(MUTANT_TABLE))
 
+.PHONY: mutants mutants-ci mutant-print-bin $(addprefix mutant-,$(MUTANT_ALL)) \
+        $(addprefix mutant-prove-,$(MUTANT_ALL))
+
+# Every row of the listed units against its test
 mutants: $(addprefix mutant-,$(MUTANT_IDS))
+
+# Killed rows against their tests and equivalent rows by their proofs
+mutants-ci: $(addprefix mutant-,$(MUTANT_KILLED)) $(addprefix mutant-prove-,$(MUTANT_EQUIVALENT))
 
 $(addprefix mutant-,$(MUTANT_ALL)): mutant-%:
 	bash dv/mutants/run.sh $*
+
+$(addprefix mutant-prove-,$(MUTANT_ALL)): mutant-prove-%:
+	bash dv/mutants/prove.sh $* $(call mutant_proof_build,$(call mutant_file,$*))
 
 mutant-print-bin:
 	@echo $(call mutant_bin,$(MUTANT_TEST))

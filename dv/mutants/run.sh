@@ -38,10 +38,15 @@ finish() {
   local detail=$2
   echo "$status" > "$work/status"
   echo "$log_prefix: $status${detail:+, $detail}"
+  # A survivor keeps the equivalent or waived status it already has
+  local recorded=$status
+  if [[ $status == survived && ($listed == equivalent || $listed == waived) ]]; then
+    recorded=$listed
+  fi
   if [[ $record == 1 ]]; then
     (
       flock 9
-      awk -F'\t' -v OFS='\t' -v id="$id" -v status="$status" \
+      awk -F'\t' -v OFS='\t' -v id="$id" -v status="$recorded" \
         '!/^#/ && $1 == id { $9 = status } { print }' "$table" > "$table.tmp" && mv "$table.tmp" "$table"
     ) 9> "$obj/mutants/.table.lock"
   fi
@@ -59,7 +64,8 @@ finish() {
 # -----------------------------------------------------------------------------
 rm -rf "$work"
 mkdir -p "$work"
-if git rev-parse --is-inside-work-tree > /dev/null 2>&1; then
+# A copy that sits inside another work tree (under its build folder) is copied whole
+if [[ $(git rev-parse --show-toplevel 2> /dev/null) == "$root" ]]; then
   git ls-files -z -co --exclude-standard | while IFS= read -r -d '' path; do
     [[ -e $path ]] && printf '%s\0' "$path"
   done | xargs -0 cp -p --parents -t "$work"
@@ -70,26 +76,7 @@ fi
 # -----------------------------------------------------------------------------
 # Mutation
 # -----------------------------------------------------------------------------
-# The row is found by its exact old text. Where the text occurs more than once,
-# the occurrence nearest to the recorded line is taken.
-apply=$(python3 - "$work/$file" "$hint" "$old" "$new" <<'EOF'
-import sys
-
-path, hint, old, new = sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4]
-with open(path) as handle:
-    lines = handle.read().split("\n")
-found = [index for index, text in enumerate(lines) if text.strip() == old]
-if not found:
-    print("gone")
-    sys.exit(0)
-index = min(found, key=lambda number: abs(number + 1 - hint))
-indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
-lines[index] = indent + new if new else ""
-with open(path, "w") as handle:
-    handle.write("\n".join(lines))
-print(f"applied {index + 1}")
-EOF
-)
+apply=$(python3 dv/mutants/apply.py "$table" "$id" "$work")
 if [[ $apply == gone ]]; then
   finish gone "old text no longer in $file"
 fi
@@ -99,6 +86,14 @@ diff -u "$root/$file" "$work/$file" > "$work/mutation.diff"
 # -----------------------------------------------------------------------------
 # Build and test
 # -----------------------------------------------------------------------------
+# Every copy compiles nearly the same C++, so a compiler cache shared by the
+# copies cuts a build to about a third once one copy of that test has built
+if command -v ccache > /dev/null; then
+  export OBJCACHE=ccache
+  export CCACHE_DIR=${CCACHE_DIR:-$obj/mutants/.ccache}
+  export CCACHE_BASEDIR=$obj/mutants
+fi
+
 binary=$(make -s --no-print-directory -C "$work" OBJ="$work/obj" mutant-print-bin MUTANT_TEST="$test")
 if [[ -z $binary ]]; then
   echo "error: no executable known for test $test" >&2

@@ -1,0 +1,36 @@
+# =============================================================================
+# qld_cnu.eqy : qld_cnu against its mutant, from reset
+# =============================================================================
+
+[gold]
+read_slang -D SYNTHESIS -I gold/rtl @GFLAGS@ gold/rtl/qld_pkg.sv gold/rtl/qld_cnu.sv gold/qld_cnu_env.sv --top qld_cnu_env
+prep -top qld_cnu_env
+flatten
+async2sync
+
+[gate]
+read_slang -D SYNTHESIS -I gate/rtl @GFLAGS@ gate/rtl/qld_pkg.sv gate/rtl/qld_cnu.sv gate/qld_cnu_env.sv --top qld_cnu_env
+prep -top qld_cnu_env
+flatten
+async2sync
+
+# The banks are matched register by register. The pass total registers and
+# the flip delay line are compared as one machine together with the reset.
+[match qld_cnu_env]
+gold-nomatch started_q,unit_rst_n,first_q,acc_meta,u_cnu.rst_ni,u_cnu.acc_meta_i,u_cnu.flips_q,u_cnu.flips_valid_q
+gate-nomatch started_q,unit_rst_n,first_q,acc_meta,u_cnu.rst_ni,u_cnu.acc_meta_i,u_cnu.flips_q,u_cnu.flips_valid_q
+
+[collect qld_cnu_env]
+join *
+
+[partition qld_cnu_env]
+sticky u_cnu.count_meta_q,u_cnu.sum_meta_q
+
+[strategy sat]
+use sat
+depth 5
+
+[strategy pdr]
+use sby
+engine abc pdr
+xprop off

@@ -1,0 +1,21 @@
+// =============================================================================
+// qld_ram_sp_box.sv : RAM wrapper as a black box for proofs
+// =============================================================================
+
+(* blackbox *)
+module qld_ram_sp
+  import qld_pkg::*;
+#(
+    parameter  int unsigned WORDS      = 64,
+    parameter  int unsigned WIDTH      = 32,
+    parameter  bit          HOLD_RDATA = 1'b1,
+    localparam int unsigned ADDR_W     = clog2_min1(WORDS)
+) (
+    input  logic              clk_i,
+    input  logic              en_i,
+    input  logic              we_i,
+    input  logic [ADDR_W-1:0] addr_i,
+    input  logic [ WIDTH-1:0] wdata_i,
+    output logic [ WIDTH-1:0] rdata_o
+);
+endmodule

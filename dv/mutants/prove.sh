@@ -1,0 +1,75 @@
+#!/usr/bin/env bash
+# =============================================================================
+# prove.sh : proves one mutant equivalent to the design with eqy
+# =============================================================================
+set -u
+cd "$(dirname "$0")/../.."
+root=$(pwd)
+
+id=${1:?usage: prove.sh MUTANT_ID [BUILD]}
+build=${2:-z64}
+table=dv/mutants/mutants.tsv
+obj=${OBJ:-obj}
+[[ $obj == /* ]] || obj=$root/$obj
+record=${MUTANT_RECORD:-0}
+
+# -----------------------------------------------------------------------------
+# Row, unit and build
+# -----------------------------------------------------------------------------
+file=$(awk -F'\t' -v id="$id" '!/^#/ && $1 == id { print $2 }' "$table")
+if [[ -z $file ]]; then
+  echo "error: no row $id in $table" >&2
+  exit 2
+fi
+unit=$(basename "$file" .sv)
+config=dv/mutants/eqy/$unit.eqy
+if [[ ! -f $config ]]; then
+  echo "error: no proof set up for $unit ($config)" >&2
+  exit 2
+fi
+
+words=$(awk -v name="BUILD_$build" '$1 == name { print $3, $4, $5, $6, $7 }' dv/builds.mk)
+if [[ -z $words ]]; then
+  echo "error: no build $build in dv/builds.mk" >&2
+  exit 2
+fi
+read -r z ctx msg queues rows <<< "$words"
+gflags="-G Z=$z -G NUM_CTX=$ctx -G MSG_W=$msg -G NUM_QUEUES=$queues -G MAX_ROWS=$rows"
+
+# -----------------------------------------------------------------------------
+# Gold and gate trees
+# -----------------------------------------------------------------------------
+work=$obj/mutants/$id-eqy-$build
+rm -rf "$work"
+mkdir -p "$work/gold" "$work/gate"
+for side in gold gate; do
+  cp -r rtl "$work/$side/"
+  cp dv/mutants/eqy/*.sv "$work/$side/"
+done
+apply=$(python3 dv/mutants/apply.py "$table" "$id" "$work/gate")
+if [[ $apply == gone ]]; then
+  echo "error: old text of $id no longer in $file" >&2
+  exit 1
+fi
+sed "s/@GFLAGS@/$gflags/" "$config" > "$work/$unit.eqy"
+
+# -----------------------------------------------------------------------------
+# Proof
+# -----------------------------------------------------------------------------
+echo "mutant $id ($file, $build): $apply, proving with $config"
+(cd "$work" && TMPDIR=/tmp eqy -f "$unit.eqy" > eqy.log 2>&1)
+code=$?
+grep -E "Successfully proved equivalence of|Failed to prove equivalence of|DONE" "$work/eqy.log" | sed 's/^EQY *[0-9:]* *//'
+if [[ $code != 0 ]] || ! grep -q "DONE (PASS" "$work/eqy.log"; then
+  echo "mutant $id: not proved equivalent, log $work/eqy.log"
+  exit 1
+fi
+
+echo "mutant $id: equivalent"
+if [[ $record == 1 ]]; then
+  (
+    flock 9
+    awk -F'\t' -v OFS='\t' -v id="$id" '!/^#/ && $1 == id { $9 = "equivalent" } { print }' "$table" > "$table.tmp" &&
+      mv "$table.tmp" "$table"
+  ) 9> "$obj/mutants/.table.lock"
+fi
