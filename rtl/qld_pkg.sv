@@ -9,10 +9,11 @@ package qld_pkg;
   // ---------------------------------------------------------------------------
   localparam int unsigned LANES = 4;
   localparam int unsigned MAX_COLS = 160;
-  localparam int unsigned MAX_SLOTS = 256;
+  localparam int unsigned MAX_SLOTS = 296;
   localparam int unsigned MAX_LANE_CIRC = 176;
   localparam int unsigned SIGN_BANK_DEPTH = MAX_LANE_CIRC / 2;
-  localparam int unsigned MAX_ROW_WEIGHT = 64;
+  localparam int unsigned MAX_ROW_WEIGHT = 160;
+  localparam int unsigned MAX_HOLD = 4;
   localparam int unsigned MAX_CTX = 8;
   localparam int unsigned MAX_QUEUES = 16;
   localparam int unsigned QUEUE_DEPTH = 8;
@@ -31,10 +32,13 @@ package qld_pkg;
   localparam int unsigned ROW_W = 5;
   localparam int unsigned COL_W = 8;
   localparam int unsigned SHIFT_W = 8;
-  localparam int unsigned POS_W = 6;
+  localparam int unsigned POS_W = 8;
   localparam int unsigned SADDR_W = 8;
-  localparam int unsigned SLOT_W = 8;
+  localparam int unsigned SLOT_W = 9;
   localparam int unsigned NSLOT_W = 9;
+  localparam int unsigned HOLD_W = 3;
+  localparam int unsigned STALL_W = 8;
+  localparam int unsigned TIMEOUT_W = 20;
   localparam int unsigned CTX_W = 3;
   localparam int unsigned GEN_W = 4;
   localparam int unsigned QUEUE_W = 4;
@@ -70,6 +74,8 @@ package qld_pkg;
   // ---------------------------------------------------------------------------
   // Pipeline timing, in cycles after a slot issues
   // ---------------------------------------------------------------------------
+  // Stages from ST_V2C on are reached H cycles later, where H is the hold of
+  // the slot's code. The values below are those of H = 0.
   localparam int unsigned ST_READ = 1;
   localparam int unsigned ST_C2V = 2;
   localparam int unsigned ST_INV = 4;
@@ -146,6 +152,7 @@ package qld_pkg;
   } queue_cfg_t;
 
   typedef struct packed {
+    logic [HOLD_W-1:0]  hold;
     logic [ARITH_W-1:0] limit;
     logic [ARITH_W-1:0] offset;
     logic [NSLOT_W-1:0] slots;
@@ -169,12 +176,15 @@ package qld_pkg;
   } lane_entry_t;
 
   typedef struct packed {
-    logic                    split_first;
+    logic                    col_last;
+    logic                    col_first;
     logic [COL_W-1:0]        col;
     lane_entry_t [LANES-1:0] lane;
   } slot_entry_t;
 
   typedef struct packed {
+    logic [TIMEOUT_W-1:0] load_timeout;
+    logic [STALL_W-1:0]   stall_passes;
     logic [TOKEN_W-1:0]   bucket_depth;
     logic [TOKEN_W-1:0]   bucket_rate;
     logic [QUANTUM_W-1:0] quantum;
@@ -191,8 +201,8 @@ package qld_pkg;
     logic                    pass_first;
     logic                    pass_last;
     logic                    s_take_b;
-    logic                    split_first;
-    logic                    split_second;
+    logic                    col_first;
+    logic                    col_last;
     logic [COL_W-1:0]        col;
     lane_entry_t [LANES-1:0] lane;
   } slot_meta_t;
