@@ -8,6 +8,7 @@ rtl/qld_sched.sv
 rtl/qld_llrmap.sv
 rtl/qld_seq.sv
 rtl/qld_ctxmem.sv
+rtl/qld_cnu_stage.sv
 rtl/qld_cnu.sv
 rtl/qld_perm.sv
 rtl/qld_vnu.sv

@@ -18,7 +18,7 @@ module qld_cnu
     /* verilator lint_off SYNCASYNCNET */
     input logic                       rst_ni,
     /* verilator lint_on SYNCASYNCNET */
-    // Only the offset of each code slot is used here.
+    // The offset is used here, and the row count and hold only in checks
     /* verilator lint_off UNUSEDSIGNAL */
     input code_cfg_t [CODE_SLOTS-1:0] code_cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -32,7 +32,7 @@ module qld_cnu
     output logic       [LANES-1:0][Z-1:0][MSG_W-1:0] c2v_o,
 
     // Back: accumulation into bank B
-    // Column, shift and split fields are only checked, not used, at accumulation.
+    // Column, shift and code fields are only checked, not used, at accumulation
     /* verilator lint_off UNUSEDSIGNAL */
     input  slot_meta_t                                   acc_meta_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -51,7 +51,8 @@ module qld_cnu
     // Bank S control
     input  logic restore_valid_i,
     input  tag_t restore_tag_i,
-    input  logic s_cancel_i,
+    input  logic s_cancel_drain_i,
+    input  logic s_cancel_restore_i,
     output logic s_loaded_o,
     output tag_t s_loaded_tag_o,
     output logic drain_done_o,
@@ -73,11 +74,8 @@ module qld_cnu
   // ---------------------------------------------------------------------------
   localparam int unsigned MAG_W = MSG_W - 1;
   localparam int unsigned CS_W = check_state_width(MSG_W);
-  localparam int unsigned LANE_ROWS = MAX_ROWS / LANES;
-  localparam int unsigned LANE_ROW_W = ROW_W - 2;
-  localparam int unsigned ROW_IDX_W = $clog2(MAX_ROWS);
-  localparam int unsigned BANK_W = MAX_ROWS * Z * CS_W;
-  localparam int unsigned CHAIN_W = SAVE_CHUNKS * SAVE_W;
+  localparam int unsigned ROW_BITS = Z * CS_W;
+  localparam int unsigned BANK_W = MAX_ROWS * ROW_BITS;
   localparam int unsigned SYN_W = LANES * Z;
   localparam int unsigned GROUP_W = 64;
   localparam int unsigned GROUPS = (SYN_W + GROUP_W - 1) / GROUP_W;
@@ -86,7 +84,6 @@ module qld_cnu
   localparam int unsigned FLIP_STAGES = ST_RESULT - ST_FLIPS - 1;
 
   localparam logic [MAG_W-1:0] MAG_MAX = '1;
-  localparam logic [SAVE_AW-1:0] LAST_CHUNK = SAVE_AW'(SAVE_CHUNKS - 1);
 
   typedef struct packed {
     logic             sign;
@@ -98,7 +95,7 @@ module qld_cnu
   typedef check_t [Z-1:0] row_t;
 
   // Banks are kept as plain vectors, which elaborate into far fewer cells
-  typedef logic [MAX_ROWS-1:0][Z*CS_W-1:0] bank_t;
+  typedef logic [MAX_ROWS-1:0][ROW_BITS-1:0] bank_t;
 
   typedef struct packed {
     logic valid;
@@ -107,14 +104,14 @@ module qld_cnu
     tag_t tag;
   } count_meta_t;
 
-  if (MAX_ROWS % LANES != 0 || MAX_ROWS > 2 ** ROW_W) begin : g_rows_check
-    $error("MAX_ROWS must be a multiple of LANES and fit the row field");
+  if (MAX_ROWS < 1 || MAX_ROWS > 2 ** ROW_W) begin : g_rows_check
+    $error("MAX_ROWS must fit the row field");
   end
   if (ST_C2V != ST_READ + 1 || ST_FLIPS + 1 != ST_ACC || ST_RESULT != ST_ACC + 3)
   begin : g_stage_check
     $error("qld_cnu stage registers no longer match the stage table");
   end
-  if (CS_W != 2 * MAG_W + POS_W + 1) begin : g_width_check
+  if (CS_W != 2 * MAG_W + POS_W + 1 || $bits(check_t) != CS_W) begin : g_width_check
     $error("check state width does not match the check_t layout");
   end
 
@@ -149,54 +146,62 @@ module qld_cnu
   endfunction
 
   // ---------------------------------------------------------------------------
-  // Banks
+  // Banks F and B
   // ---------------------------------------------------------------------------
-  bank_t                               bank_f_q;
-  bank_t                               bank_b_q;
-  logic  [   MAX_ROWS-1:0][     Z-1:0] syn_b_q;
-  logic  [SAVE_CHUNKS-1:0][SAVE_W-1:0] chain_q;
-  bank_t                               chain_bank;
-
-  logic                                take;
-  logic                                chain_shift;
-  logic                                chain_fill;
-
-  assign chain_bank = BANK_W'(chain_q);
-  assign take       = acc_meta_i.valid && acc_meta_i.pass_first && acc_meta_i.s_take_b;
+  bank_t                       bank_f_q;
+  bank_t                       bank_b_q;
+  bank_t                       bank_s;
+  logic  [MAX_ROWS-1:0][Z-1:0] syn_b_q;
+  logic                        b_valid_q;
+  tag_t                        b_tag_q;
 
   always_ff @(posedge clk_i) begin
     if (f_load_i) begin
       if (f_src_i == FSRC_S) begin
-        bank_f_q <= chain_bank;
+        bank_f_q <= bank_s;
       end else begin
         bank_f_q <= bank_b_q;
       end
     end
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      b_valid_q <= 1'b0;
+      b_tag_q   <= '0;
+    end else if (acc_meta_i.valid) begin
+      b_valid_q <= 1'b1;
+      b_tag_q   <= acc_meta_i.tag;
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Front: F rows, offset and magnitude (cycle 0)
   // ---------------------------------------------------------------------------
-  row_t       [LANES-1:0]                   front_row;
-  logic       [MAG_W-1:0]                   front_offset;
-  logic       [LANES-1:0]                   front_active_d;
-  logic       [LANES-1:0]                   front_active_q;
-  logic       [LANES-1:0][Z-1:0][MAG_W-1:0] front_mag_d;
-  logic       [LANES-1:0][Z-1:0][MAG_W-1:0] front_mag_q;
-  logic       [LANES-1:0][Z-1:0]            front_sign_d;
-  logic       [LANES-1:0][Z-1:0]            front_sign_q;
-  slot_meta_t                               front_meta_q;
+  // Every lane reads any row through a one-hot AND-OR of MAX_ROWS inputs,
+  // decoded from the row field of the issue register in qld_seq
+  logic       [LANES-1:0][MAX_ROWS-1:0]            front_hot;
+  row_t       [LANES-1:0]                          front_row;
+  logic       [MAG_W-1:0]                          front_offset;
+  logic       [LANES-1:0]                          front_active_d;
+  logic       [LANES-1:0]                          front_active_q;
+  logic       [LANES-1:0][       Z-1:0][MAG_W-1:0] front_mag_d;
+  logic       [LANES-1:0][       Z-1:0][MAG_W-1:0] front_mag_q;
+  logic       [LANES-1:0][       Z-1:0]            front_sign_d;
+  logic       [LANES-1:0][       Z-1:0]            front_sign_q;
+  slot_meta_t                                      front_meta_q;
 
   assign front_offset = code_cfg_i[slot_i.code].offset[MAG_W-1:0];
 
   always_comb begin
+    logic [ROW_BITS-1:0] row;
     for (int l = 0; l < LANES; l++) begin
-      front_row[l] = bank_f_q[l];
-      for (int k = 1; k < LANE_ROWS; k++) begin
-        if (slot_i.lane[l].row[ROW_W-1:2] == LANE_ROW_W'(k)) begin
-          front_row[l] = bank_f_q[LANES*k+l];
-        end
+      row = '0;
+      for (int r = 0; r < MAX_ROWS; r++) begin
+        front_hot[l][r] = slot_i.lane[l].row == ROW_W'(r);
+        row = row | (bank_f_q[r] & {ROW_BITS{front_hot[l][r]}});
       end
+      front_row[l]      = row;
       front_active_d[l] = slot_i.valid && slot_i.lane[l].valid && (slot_i.pass != '0);
     end
   end
@@ -267,28 +272,35 @@ module qld_cnu
   assign c2v_meta_o = c2v_meta_q;
 
   // ---------------------------------------------------------------------------
-  // Back: bank B update and sign write (cycle 9)
+  // Back: bank B update and sign write (accumulate stage)
   // ---------------------------------------------------------------------------
-  logic [LANES-1:0]                back_valid;
-  logic [LANES-1:0][LANE_ROWS-1:0] back_write;
-  row_t [LANES-1:0]                back_row;
-  row_t [LANES-1:0]                back_new;
-  logic [LANES-1:0][        Z-1:0] back_syn;
-  logic [LANES-1:0][        Z-1:0] back_syn_new;
-  logic [LANES-1:0][        Z-1:0] row_syn_q;
+  // Each lane reads its row through a MAX_ROWS-input AND-OR, and each row
+  // takes its new state from the one lane that names it in the slot
+  logic [   LANES-1:0]               back_valid;
+  logic [   LANES-1:0][MAX_ROWS-1:0] back_hot;
+  logic [MAX_ROWS-1:0]               back_write;
+  row_t [   LANES-1:0]               back_row;
+  row_t [   LANES-1:0]               back_new;
+  logic [   LANES-1:0][       Z-1:0] back_syn;
+  logic [   LANES-1:0][       Z-1:0] back_syn_new;
+  row_t [MAX_ROWS-1:0]               write_row;
+  logic [MAX_ROWS-1:0][       Z-1:0] write_syn;
+  logic [   LANES-1:0][       Z-1:0] row_syn_q;
 
   always_comb begin
+    logic [ROW_BITS-1:0] row;
+    logic [       Z-1:0] syn;
     for (int l = 0; l < LANES; l++) begin
       back_valid[l] = acc_meta_i.valid && acc_meta_i.lane[l].valid;
-      back_row[l]   = bank_b_q[l];
-      back_syn[l]   = syn_b_q[l];
-      for (int k = 0; k < LANE_ROWS; k++) begin
-        back_write[l][k] = back_valid[l] && (acc_meta_i.lane[l].row[ROW_W-1:2] == LANE_ROW_W'(k));
-        if (k != 0 && acc_meta_i.lane[l].row[ROW_W-1:2] == LANE_ROW_W'(k)) begin
-          back_row[l] = bank_b_q[LANES*k+l];
-          back_syn[l] = syn_b_q[LANES*k+l];
-        end
+      row           = '0;
+      syn           = '0;
+      for (int r = 0; r < MAX_ROWS; r++) begin
+        back_hot[l][r] = back_valid[l] && acc_meta_i.lane[l].row == ROW_W'(r);
+        row = row | (bank_b_q[r] & {ROW_BITS{back_hot[l][r]}});
+        syn = syn | (syn_b_q[r] & {Z{back_hot[l][r]}});
       end
+      back_row[l] = row;
+      back_syn[l] = syn;
     end
   end
 
@@ -329,13 +341,29 @@ module qld_cnu
     end
   end
 
+  // Lane select per row
+  always_comb begin
+    logic [ROW_BITS-1:0] row;
+    logic [       Z-1:0] syn;
+    for (int r = 0; r < MAX_ROWS; r++) begin
+      row           = '0;
+      syn           = '0;
+      back_write[r] = 1'b0;
+      for (int l = 0; l < LANES; l++) begin
+        row           = row | (back_new[l] & {ROW_BITS{back_hot[l][r]}});
+        syn           = syn | (back_syn_new[l] & {Z{back_hot[l][r]}});
+        back_write[r] = back_write[r] | back_hot[l][r];
+      end
+      write_row[r] = row;
+      write_syn[r] = syn;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
-    for (int l = 0; l < LANES; l++) begin
-      for (int k = 0; k < LANE_ROWS; k++) begin
-        if (back_write[l][k]) begin
-          bank_b_q[LANES*k+l] <= back_new[l];
-          syn_b_q[LANES*k+l]  <= back_syn_new[l];
-        end
+    for (int r = 0; r < MAX_ROWS; r++) begin
+      if (back_write[r]) begin
+        bank_b_q[r] <= write_row[r];
+        syn_b_q[r]  <= write_syn[r];
       end
     end
   end
@@ -359,7 +387,7 @@ module qld_cnu
   end
 
   // ---------------------------------------------------------------------------
-  // Syndrome count and pass result (cycles 10 to 12)
+  // Syndrome count and pass result (three cycles after accumulation)
   // ---------------------------------------------------------------------------
   count_meta_t                                        count_meta_q;
   count_meta_t                                        sum_meta_q;
@@ -424,202 +452,131 @@ module qld_cnu
   assign pass_result_o       = pass_result_q;
 
   // ---------------------------------------------------------------------------
-  // Bank S control: take, drain and restore
+  // Bank S
   // ---------------------------------------------------------------------------
-  tag_t               b_tag_q;
-  logic               b_valid_q;
-  logic               s_loaded_q;
-  tag_t               s_loaded_tag_q;
+  logic take_request;
+  logic s_holds;
+  tag_t s_owner;
 
-  logic               drain_active_d;
-  logic               drain_active_q;
-  logic [SAVE_AW-1:0] drain_index_d;
-  logic [SAVE_AW-1:0] drain_index_q;
-  tag_t               drain_tag_d;
-  tag_t               drain_tag_q;
-  logic               drain_finish;
-  logic               drain_done_q;
+  assign take_request = slot_i.valid && slot_i.pass_first && slot_i.s_take_b;
 
-  logic               restore_read_d;
-  logic               restore_read_q;
-  logic [SAVE_AW-1:0] restore_index_d;
-  logic [SAVE_AW-1:0] restore_index_q;
-  tag_t               restore_tag_d;
-  tag_t               restore_tag_q;
-  logic               restore_read_last;
-  logic               restore_fill_q;
-  logic               restore_fill_last_q;
-  logic               restore_busy;
-  logic               restore_done_q;
-
-  // A cancel acts on the transfers already running. A take or a restore
-  // request in the same cycle still starts, because it names new state.
-  always_comb begin
-    drain_finish   = drain_active_q && (drain_index_q == LAST_CHUNK) && !s_cancel_i;
-    drain_active_d = drain_active_q;
-    drain_index_d  = drain_index_q;
-    drain_tag_d    = drain_tag_q;
-    if (take) begin
-      drain_active_d = 1'b1;
-      drain_index_d  = '0;
-      drain_tag_d    = b_tag_q;
-    end else if (s_cancel_i || drain_finish) begin
-      drain_active_d = 1'b0;
-    end else if (drain_active_q) begin
-      drain_index_d = drain_index_q + 1'b1;
-    end
-  end
-
-  always_comb begin
-    restore_read_last = restore_read_q && (restore_index_q == LAST_CHUNK);
-    restore_read_d    = restore_read_q;
-    restore_index_d   = restore_index_q;
-    restore_tag_d     = restore_tag_q;
-    if (restore_valid_i) begin
-      restore_read_d  = 1'b1;
-      restore_index_d = '0;
-      restore_tag_d   = restore_tag_i;
-    end else if (s_cancel_i || restore_read_last) begin
-      restore_read_d = 1'b0;
-    end else if (restore_read_q) begin
-      restore_index_d = restore_index_q + 1'b1;
-    end
-  end
-
-  assign restore_busy = restore_read_q || restore_fill_q;
-  assign chain_fill   = restore_fill_q && !s_cancel_i;
-  assign chain_shift  = drain_active_q || restore_fill_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      b_tag_q             <= '0;
-      b_valid_q           <= 1'b0;
-      s_loaded_q          <= 1'b0;
-      s_loaded_tag_q      <= '0;
-      drain_active_q      <= 1'b0;
-      drain_index_q       <= '0;
-      drain_tag_q         <= '0;
-      drain_done_q        <= 1'b0;
-      restore_read_q      <= 1'b0;
-      restore_index_q     <= '0;
-      restore_tag_q       <= '0;
-      restore_fill_q      <= 1'b0;
-      restore_fill_last_q <= 1'b0;
-      restore_done_q      <= 1'b0;
-    end else begin
-      if (acc_meta_i.valid) begin
-        b_tag_q   <= acc_meta_i.tag;
-        b_valid_q <= 1'b1;
-      end
-      s_loaded_q <= take;
-      if (take) begin
-        s_loaded_tag_q <= b_tag_q;
-      end
-      drain_active_q      <= drain_active_d;
-      drain_index_q       <= drain_index_d;
-      drain_tag_q         <= drain_tag_d;
-      drain_done_q        <= drain_finish;
-      restore_read_q      <= restore_read_d;
-      restore_index_q     <= restore_index_d;
-      restore_tag_q       <= restore_tag_d;
-      restore_fill_q      <= save_rd_valid_o;
-      restore_fill_last_q <= restore_read_last;
-      restore_done_q      <= chain_fill && restore_fill_last_q;
-    end
-  end
-
-  // Bank S is a chain that shifts toward chunk 0. A take loads it in flat
-  // order, so chunk k of the bank sits at position k until the chain moves.
-  always_ff @(posedge clk_i) begin
-    if (take) begin
-      chain_q <= CHAIN_W'(bank_b_q);
-    end else if (chain_shift) begin
-      for (int k = 0; k < SAVE_CHUNKS - 1; k++) begin
-        chain_q[k] <= chain_q[k+1];
-      end
-      chain_q[SAVE_CHUNKS-1] <= restore_fill_q ? save_rd_data_i : chain_q[0];
-    end
-  end
-
-  assign s_loaded_o      = s_loaded_q;
-  assign s_loaded_tag_o  = s_loaded_tag_q;
-  assign drain_done_o    = drain_done_q;
-  assign restore_done_o  = restore_done_q;
-
-  // A cancel also blocks the save access of its own cycle, so the context
-  // can be freed in that cycle without a late write or read
-  assign save_wr_valid_o = drain_active_q && !s_cancel_i;
-  assign save_wr_tag_o   = drain_tag_q;
-  assign save_wr_addr_o  = drain_index_q;
-  assign save_wr_data_o  = chain_q[0];
-
-  assign save_rd_valid_o = restore_read_q && !s_cancel_i;
-  assign save_rd_tag_o   = restore_tag_q;
-  assign save_rd_addr_o  = restore_index_q;
+  qld_cnu_stage #(
+      .Z       (Z),
+      .MSG_W   (MSG_W),
+      .MAX_ROWS(MAX_ROWS)
+  ) u_stage (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .issue_valid_i     (slot_i.valid),
+      .take_request_i    (take_request),
+      .acc_valid_i       (acc_meta_i.valid),
+      .b_tag_i           (b_tag_q),
+      .bank_b_i          (BANK_W'(bank_b_q)),
+      .bank_s_o          (bank_s),
+      .s_holds_o         (s_holds),
+      .s_owner_o         (s_owner),
+      .restore_valid_i   (restore_valid_i),
+      .restore_tag_i     (restore_tag_i),
+      .s_cancel_drain_i  (s_cancel_drain_i),
+      .s_cancel_restore_i(s_cancel_restore_i),
+      .s_loaded_o        (s_loaded_o),
+      .s_loaded_tag_o    (s_loaded_tag_o),
+      .drain_done_o      (drain_done_o),
+      .restore_done_o    (restore_done_o),
+      .save_wr_valid_o   (save_wr_valid_o),
+      .save_wr_tag_o     (save_wr_tag_o),
+      .save_wr_addr_o    (save_wr_addr_o),
+      .save_wr_data_o    (save_wr_data_o),
+      .save_rd_valid_o   (save_rd_valid_o),
+      .save_rd_tag_o     (save_rd_tag_o),
+      .save_rd_addr_o    (save_rd_addr_o),
+      .save_rd_data_i    (save_rd_data_i)
+  );
 
   // ---------------------------------------------------------------------------
   // Checks
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
-  localparam int unsigned ACC_DELAY = ST_ACC;
+  localparam int unsigned ACC_PIPE = ST_ACC + MAX_HOLD;
+  localparam int unsigned ROW_IDX_W = clog2_min1(MAX_ROWS);
 
-  slot_meta_t [ACC_DELAY-1:0]            issue_pipe_q;
-  logic       [ACC_DELAY-1:0]            issue_valid;
-  logic                                  s_holds_d;
-  logic                                  s_holds_q;
-  tag_t                                  s_owner_d;
-  tag_t                                  s_owner_q;
-  logic                                  f_owner_valid_q;
-  tag_t                                  f_owner_q;
-  logic                                  pass_open_q;
-  tag_t                                  pass_tag_q;
-  logic       [ MAX_ROWS-1:0]            row_started_base;
-  logic       [ MAX_ROWS-1:0]            row_started_d;
-  logic       [ MAX_ROWS-1:0]            row_started_q;
-  logic       [ MAX_ROWS-1:0][POS_W-1:0] row_next_pos_d;
-  logic       [ MAX_ROWS-1:0][POS_W-1:0] row_next_pos_q;
-  logic       [    LANES-1:0]            row_order_ok;
-  logic       [    LANES-1:0]            v2c_in_range;
-  logic                                  acc_first;
-  logic                                  f_load_s;
-  logic                                  f_load_b;
-  logic                                  drain_continues;
+  slot_meta_t [ACC_PIPE-1:0]            issue_pipe_q;
+  logic                                 acc_due_valid;
+  logic                                 acc_due_clash;
+  slot_meta_t                           acc_due;
+  logic                                 b_pending;
+  logic                                 f_owner_valid_q;
+  tag_t                                 f_owner_q;
+  logic                                 pass_open_q;
+  tag_t                                 pass_tag_q;
+  logic       [MAX_ROWS-1:0]            row_started_base;
+  logic       [MAX_ROWS-1:0]            row_started_d;
+  logic       [MAX_ROWS-1:0]            row_started_q;
+  logic       [MAX_ROWS-1:0][POS_W-1:0] row_next_pos_d;
+  logic       [MAX_ROWS-1:0][POS_W-1:0] row_next_pos_q;
+  logic       [   LANES-1:0]            row_order_ok;
+  logic       [   LANES-1:0]            v2c_in_range;
+  logic                                 slot_rows_apart;
+  logic                                 acc_rows_apart;
+  logic                                 acc_first;
+  logic                                 f_load_s;
+  logic                                 f_load_b;
 
   assign acc_first = acc_meta_i.valid && acc_meta_i.pass_first;
-  assign f_load_s = f_load_i && f_src_i == FSRC_S;
-  assign f_load_b = f_load_i && f_src_i == FSRC_B;
-  assign drain_continues = drain_active_q && !drain_finish && !s_cancel_i;
+  assign f_load_s  = f_load_i && f_src_i == FSRC_S;
+  assign f_load_b  = f_load_i && f_src_i == FSRC_B;
 
+  function automatic int unsigned hold_of(logic code);
+    return int'(code_cfg_i[code].hold);
+  endfunction
+
+  function automatic logic rows_apart(logic [LANES-1:0] valid, logic [LANES-1:0][ROW_W-1:0] rows);
+    for (int l = 0; l < LANES; l++) begin
+      for (int m = l + 1; m < LANES; m++) begin
+        if (valid[l] && valid[m] && rows[l] == rows[m]) begin
+          return 1'b0;
+        end
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  // A slot issued d + 1 cycles ago accumulates now when d + 1 is ST_ACC
+  // plus the hold of its code. Two such slots would meet in one stage.
   always_comb begin
-    for (int s = 0; s < ACC_DELAY; s++) begin
-      issue_valid[s] = issue_pipe_q[s].valid;
+    acc_due_valid = 1'b0;
+    acc_due_clash = 1'b0;
+    acc_due       = '0;
+    b_pending     = 1'b0;
+    for (int d = 0; d < ACC_PIPE; d++) begin
+      if (issue_pipe_q[d].valid && d + 1 <= ST_ACC + hold_of(issue_pipe_q[d].code)) begin
+        b_pending = 1'b1;
+      end
+      if (issue_pipe_q[d].valid && d + 1 == ST_ACC + hold_of(issue_pipe_q[d].code)) begin
+        acc_due_clash = acc_due_valid;
+        acc_due_valid = 1'b1;
+        acc_due       = issue_pipe_q[d];
+      end
     end
   end
 
-  // S holds one context in chunk order after a take or a finished restore
   always_comb begin
-    s_holds_d = s_holds_q;
-    s_owner_d = s_owner_q;
-    if (s_cancel_i) begin
-      s_holds_d = 1'b0;
+    logic [LANES-1:0]            slot_valid;
+    logic [LANES-1:0][ROW_W-1:0] slot_rows;
+    logic [LANES-1:0][ROW_W-1:0] acc_rows;
+    for (int l = 0; l < LANES; l++) begin
+      slot_valid[l] = slot_i.lane[l].valid;
+      slot_rows[l]  = slot_i.lane[l].row;
+      acc_rows[l]   = acc_meta_i.lane[l].row;
     end
-    if (chain_fill && restore_fill_last_q) begin
-      s_holds_d = 1'b1;
-      s_owner_d = restore_tag_q;
-    end
-    if (take) begin
-      s_holds_d = 1'b1;
-      s_owner_d = b_tag_q;
-    end
-    if (restore_valid_i) begin
-      s_holds_d = 1'b0;
-    end
+    slot_rows_apart = rows_apart(slot_valid, slot_rows);
+    acc_rows_apart  = rows_apart(back_valid, acc_rows);
   end
 
   // Edges of a row arrive in position order within one pass
   always_comb begin
     logic [ROW_IDX_W-1:0] row;
-    row_started_base = (acc_meta_i.valid && acc_meta_i.pass_first) ? '0 : row_started_q;
+    row_started_base = acc_first ? '0 : row_started_q;
     row_started_d    = row_started_base;
     row_next_pos_d   = row_next_pos_q;
     for (int l = 0; l < LANES; l++) begin
@@ -649,8 +606,6 @@ module qld_cnu
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       issue_pipe_q    <= '0;
-      s_holds_q       <= 1'b0;
-      s_owner_q       <= '0;
       f_owner_valid_q <= 1'b0;
       f_owner_q       <= '0;
       pass_open_q     <= 1'b0;
@@ -659,14 +614,12 @@ module qld_cnu
       row_next_pos_q  <= '0;
     end else begin
       issue_pipe_q[0] <= slot_i;
-      for (int s = 1; s < ACC_DELAY; s++) begin
-        issue_pipe_q[s] <= issue_pipe_q[s-1];
+      for (int d = 1; d < ACC_PIPE; d++) begin
+        issue_pipe_q[d] <= issue_pipe_q[d-1];
       end
-      s_holds_q <= s_holds_d;
-      s_owner_q <= s_owner_d;
       if (f_load_i) begin
-        f_owner_valid_q <= (f_src_i == FSRC_S) ? s_holds_q : b_valid_q;
-        f_owner_q       <= (f_src_i == FSRC_S) ? s_owner_q : b_tag_q;
+        f_owner_valid_q <= (f_src_i == FSRC_S) ? s_holds : b_valid_q;
+        f_owner_q       <= (f_src_i == FSRC_S) ? s_owner : b_tag_q;
       end
       if (acc_meta_i.valid) begin
         pass_open_q <= !acc_meta_i.pass_last;
@@ -681,17 +634,15 @@ module qld_cnu
   `QLD_ASSERT_KNOWN(a_slot_valid_known, slot_i.valid)
   `QLD_ASSERT_KNOWN(a_acc_valid_known, acc_meta_i.valid)
   `QLD_ASSERT_KNOWN(a_f_load_known, f_load_i)
-  `QLD_ASSERT_KNOWN(a_restore_known, restore_valid_i)
-  `QLD_ASSERT_KNOWN(a_cancel_known, s_cancel_i)
   `QLD_ASSERT_KNOWN(a_flips_known, pass_flips_valid_i)
   `QLD_ASSERT_KNOWN(a_c2v_valid_known, c2v_meta_o.valid)
   `QLD_ASSERT_KNOWN(a_result_known, pass_result_valid_o)
-  `QLD_ASSERT_KNOWN(a_save_wr_known, save_wr_valid_o)
-  `QLD_ASSERT_KNOWN(a_save_rd_known, save_rd_valid_o)
 
-  // Pipeline delay from issue to accumulation
-  `QLD_ASSERT(a_acc_delay, acc_meta_i.valid == issue_pipe_q[ACC_DELAY-1].valid)
-  `QLD_ASSERT(a_acc_meta, !acc_meta_i.valid || acc_meta_i == issue_pipe_q[ACC_DELAY-1])
+  // Accumulate stage ST_ACC + H cycles after issue
+  `QLD_ASSERT(a_slot_hold, !slot_i.valid || hold_of(slot_i.code) <= MAX_HOLD)
+  `QLD_ASSERT(a_acc_clash, !acc_due_clash)
+  `QLD_ASSERT(a_acc_delay, acc_meta_i.valid == acc_due_valid)
+  `QLD_ASSERT(a_acc_meta, !acc_meta_i.valid || acc_meta_i == acc_due)
   `QLD_ASSERT(a_flips_align, flips_valid_q[0] == (acc_meta_i.valid && acc_meta_i.pass_last))
 
   // Pass framing
@@ -702,41 +653,35 @@ module qld_cnu
   `QLD_ASSERT(a_take_first, !acc_meta_i.valid || !acc_meta_i.s_take_b || acc_first)
 
   // Bank moves
-  `QLD_ASSERT(a_take_drain_done, !take || !drain_active_q || drain_finish)
-  `QLD_ASSERT(a_take_restore_idle, !take || !restore_busy)
-  `QLD_ASSERT(a_take_b_written, !take || b_valid_q)
+  `QLD_ASSERT(a_take_b_written, !take_request || b_valid_q || b_pending || acc_meta_i.valid)
   `QLD_ASSERT(a_f_load_source, !f_load_i || f_src_i == FSRC_S || f_src_i == FSRC_B)
-  `QLD_ASSERT(a_f_load_s_ready, !f_load_s || (s_holds_q && !drain_active_q && !restore_busy))
-  `QLD_ASSERT(a_f_load_b_settled, !f_load_b || (b_valid_q && !slot_i.valid && issue_valid == '0))
+  `QLD_ASSERT(a_f_load_s_ready, !f_load_s || s_holds)
+  `QLD_ASSERT(a_f_load_b_settled, !f_load_b || (b_valid_q && !slot_i.valid && !b_pending))
   `QLD_ASSERT(a_f_owner,
               !slot_i.valid || slot_i.pass == '0 || (f_owner_valid_q && slot_i.tag == f_owner_q))
-  `QLD_ASSERT(a_restore_idle, !restore_valid_i || !restore_busy || s_cancel_i)
-  `QLD_ASSERT(a_restore_not_drain,
-              !restore_valid_i || !drain_continues || restore_tag_i.ctx != drain_tag_q.ctx)
-  `QLD_ASSERT(a_restore_not_taken, !restore_valid_i || !take || restore_tag_i.ctx != b_tag_q.ctx)
-  `QLD_ASSERT(a_save_ports_apart,
-              !save_wr_valid_o || !save_rd_valid_o || save_wr_tag_o.ctx != save_rd_tag_o.ctx)
 
-  // Lane entries
+  // Lane entries: rows apart within a slot, inside the code and the banks
+  `QLD_ASSERT(a_slot_rows_apart, !slot_i.valid || slot_rows_apart)
+  `QLD_ASSERT(a_acc_rows_apart, !acc_meta_i.valid || acc_rows_apart)
   for (genvar l = 0; l < LANES; l++) begin : g_lane_checks
     `QLD_ASSERT(a_slot_lane_row,
                 !slot_i.valid || !slot_i.lane[l].valid
-                || (slot_i.lane[l].row[1:0] == 2'(l) && slot_i.lane[l].row < ROW_W'(MAX_ROWS)))
+                || (slot_i.lane[l].row < ROW_W'(MAX_ROWS)
+                && slot_i.lane[l].row < code_cfg_i[slot_i.code].rows))
     `QLD_ASSERT(a_acc_lane_row,
-                !back_valid[l] || (acc_meta_i.lane[l].row[1:0] == 2'(l)
-                && acc_meta_i.lane[l].row < ROW_W'(MAX_ROWS)))
+                !back_valid[l] || (acc_meta_i.lane[l].row < ROW_W'(MAX_ROWS)
+                && acc_meta_i.lane[l].row < code_cfg_i[acc_meta_i.code].rows))
+    `QLD_ASSERT(a_lane_pos,
+                !slot_i.valid || !slot_i.lane[l].valid || int'(slot_i.lane[l].pos) < MAX_ROW_WEIGHT)
     `QLD_ASSERT(a_row_order, row_order_ok[l])
     `QLD_ASSERT(a_v2c_range, !back_valid[l] || v2c_in_range[l])
   end
 
-  `QLD_COVER(c_take, take)
-  `QLD_COVER(c_take_on_last_chunk, take && drain_active_q)
-  `QLD_COVER(c_restore_in_drain, restore_valid_i && drain_active_q)
-  `QLD_COVER(c_cancel_drain, s_cancel_i && drain_active_q)
-  `QLD_COVER(c_cancel_restore, s_cancel_i && restore_busy)
-  `QLD_COVER(c_f_load_s, f_load_i && f_src_i == FSRC_S)
-  `QLD_COVER(c_f_load_b, f_load_i && f_src_i == FSRC_B)
+  `QLD_COVER(c_f_load_s, f_load_s)
+  `QLD_COVER(c_f_load_b, f_load_b)
   `QLD_COVER(c_result_zero, pass_result_valid_o && pass_result_o.syn_weight == '0)
+  `QLD_COVER(c_hold_max, acc_meta_i.valid && hold_of(acc_meta_i.code) == MAX_HOLD)
+  `QLD_COVER(c_row_far_lane, back_valid[0] && acc_meta_i.lane[0].row[1:0] != 2'd0)
 `endif
 
 endmodule

@@ -3,7 +3,7 @@
 # =============================================================================
 
 CNU_DIR  := $(OBJ)/unit/cnu
-CNU_SRC  := rtl/qld_pkg.sv rtl/qld_cnu.sv dv/unit/cnu/cnu_bench.sv dv/unit/cnu/tb_cnu.sv
+CNU_SRC  := rtl/qld_pkg.sv rtl/qld_cnu_stage.sv rtl/qld_cnu.sv dv/unit/cnu/cnu_bench.sv dv/unit/cnu/tb_cnu.sv
 CNU_MAIN := dv/unit/cnu/tb_cnu.cpp
 
 UNIT_TESTS += unit-cnu
