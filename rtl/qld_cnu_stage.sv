@@ -293,7 +293,7 @@ module qld_cnu_stage
   `QLD_ASSERT(a_take_wait_count, !take_pend_q || take_wait_q <= flight_q)
 
   // Moves into and out of S
-  `QLD_ASSERT(a_take_drain_done, !take_q || !drain_active_q || drain_finish)
+  `QLD_ASSERT(a_take_drain_done, !take_q || !drain_active_q || drain_index_q == LAST_CHUNK)
   `QLD_ASSERT(a_take_restore_idle, !take_q || !restore_busy)
   `QLD_ASSERT(a_restore_idle, !restore_valid_i || !restore_busy || s_cancel_restore_i)
   `QLD_ASSERT(a_restore_not_drain,

@@ -27,7 +27,7 @@ module tb_cnu;
       .MSG_W   (6),
       .MAX_ROWS(8),
       .SEED    (11),
-      .CYCLES  (20000)
+      .CYCLES  (30000)
   ) u_z16 (
       .clk_i   (clk),
       .done_o  (done[0]),
@@ -40,7 +40,7 @@ module tb_cnu;
       .MSG_W   (4),
       .MAX_ROWS(20),
       .SEED    (23),
-      .CYCLES  (20000)
+      .CYCLES  (30000)
   ) u_z32_rows20 (
       .clk_i   (clk),
       .done_o  (done[1]),
@@ -51,10 +51,10 @@ module tb_cnu;
   cnu_bench #(
       .Z       (32),
       .MSG_W   (5),
-      .MAX_ROWS(8),
+      .MAX_ROWS(13),
       .SEED    (37),
-      .CYCLES  (20000)
-  ) u_z32_rows8 (
+      .CYCLES  (30000)
+  ) u_z32_rows13 (
       .clk_i   (clk),
       .done_o  (done[2]),
       .passed_o(passed[2]),
