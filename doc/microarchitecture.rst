@@ -120,23 +120,52 @@ Table 3 gives the meaning of the slot_meta_t fields.
 3.1 Check Node Unit
 -------------------
 
-Check state is kept per check as min1 and min2 (MSG_W - 1 bits each), idx (6
-bits) and the sign product, so CS_W = 2 x (MSG_W - 1) + 7 bits (15 at the
-default). Bank B also keeps the running syndrome bit. Block row r lives in lane
-r mod 4 at row index r / 4 of that lane, so each lane reads and writes one of
-MAX_ROWS / 4 rows.
+Check state is kept per check as min1 and min2 (MSG_W - 1 bits each), idx
+(POS_W, 8 bits) and the sign product, so CS_W = 2 x (MSG_W - 1) + 9 bits (17 at
+the default). idx and the edge position cover rows of up to 160 edges. Bank B
+also keeps the running syndrome bit of every check. Banks F and B hold MAX_ROWS
+rows of Z check states, and any lane may name any row. MAX_ROWS need not be a
+multiple of 4.
 
-In cycle 0 the F row of every valid lane entry is registered. In cycle 1 the
-c2v of the Z checks of each lane is formed from the F row, the code's offset,
-the pos field and the sign word, and registered. In pass 0 every c2v is 0.
+In cycle 0 the F row of every lane is selected, and its magnitude is
+registered: min2 where pos equals idx and min1 otherwise, less the code's
+offset and floored at 0. In cycle 1 the sign product and the sign word give the
+c2v sign, and c2v_o is valid in cycle 2. In pass 0 every c2v is 0.
 
-In cycle 9 each valid lane updates row r of bank B from the Z v2c values and
-hard decisions of fwd_data, following the check-state rule of the interface
-document (pos 0 starts the row). The v2c signs are presented as the sign write
-of the lane at address saddr. On an entry with row_last set, the Z row syndromes
-(running syndrome XOR incoming hard decision) are registered, counted in cycle
-10 and 11, and summed into the pass syndrome weight. pass_result_o carries the
-weight, the flips of the pass from qld_vnu and the tag.
+The accumulate stage of a slot is cycle 9 + H, where H is the hold of the
+slot's code (code_cfg_i[code].hold). The slot metadata passes through the hold
+of qld_vnu, so qld_cnu times every accumulate event from acc_meta_i and keeps
+no hold of its own. In that cycle each valid lane updates its row of bank B
+from the Z v2c values and hard decisions of fwd_data, following the
+check-state rule of the interface specification (pos 0 starts the row), and
+the v2c signs are presented as the sign write of the lane at saddr. On an entry
+with row_last set, the Z row syndromes (running syndrome XOR incoming hard
+decision) are registered in cycle 10 + H, counted in the next two cycles and
+summed into the pass syndrome weight. They are never read back from bank B,
+because B may already hold the next pass. pass_result_o is valid in cycle
+12 + H after the last slot of a pass and carries the weight, the flips of the
+pass from qld_vnu and the tag.
+
+The row multiplexers are built for 450 MHz at Z = 256 as follows.
+
+1. On bank F each lane has a one-hot AND-OR of MAX_ROWS inputs, each one row
+   of Z x CS_W bits (4,352 at Z = 256). The select is decoded in cycle 0 from
+   the row field of slot_i, which is the issue register of qld_seq. The path
+   runs from that register through a 5-bit compare, the fan-out of the select,
+   the AND-OR, the idx compare and the offset subtraction into the magnitude
+   register, about twenty gate levels.
+2. On bank B each lane reads its old row through the same kind of AND-OR,
+   selected from acc_meta_i, which comes from the forward metadata register of
+   qld_perm. The lane forms the new state of its Z checks, and each row then
+   takes the new state of the one lane that names it through a 4-input one-hot
+   lane select with a write enable. The running syndromes follow the same path.
+
+The F row select is not registered a cycle early. Bank F changes at the end of
+cycle -1 of the next pass, which is cycle 0 of the last slot of a pass run back
+to back, so reading F in cycle 1 would also need the F copy moved one cycle
+later. That change keeps the 14-cycle turnaround and is the fallback should the
+cycle-0 path fail timing. Neither path has been timed at Z = 256 since any-row
+access was added.
 
 3.2 Variable Node Unit
 ----------------------
@@ -164,7 +193,8 @@ barrel shifter of log2(Z) stages in two pipeline cycles.
 
 Banks F, B and S each hold MAX_ROWS x Z check states as a flat vector, row by
 row. Bank S is a chain of SAVE_CHUNKS chunks of SAVE_W (1,024) bits that shifts
-one chunk per cycle toward its head. Table 4 lists every move.
+one chunk per cycle toward its head. It is built in qld_cnu_stage. Table 4 lists
+every move.
 
 .. table:: Table 4. Bank moves
 
@@ -174,8 +204,8 @@ one chunk per cycle toward its head. Table 4 lists every move.
    F takes S           f_load_o, f_src_o = S        Start of a pass of the context in S
    F takes B           f_load_o, f_src_o = B        Start of a self-loop
    S takes B           s_take_b on a first slot     Bank S gets the state of the
-                       reaching cycle 9             previous pass before the new
-                                                    slot updates B. A drain starts
+                                                    outgoing pass once its last slot
+                                                    has accumulated. A drain starts
    Drain               After S takes B              The head chunk is written to the
                                                     save RAM of the owner at its
                                                     chunk address and fed back to
@@ -186,17 +216,43 @@ one chunk per cycle toward its head. Table 4 lists every move.
                                                     named context and enter at the
                                                     tail. restore_done_o after the
                                                     last one
-   Cancel              s_cancel_i                   Drain and restore stop, and S
-                                                    holds nothing
+   Drain cancel        s_cancel_drain_i             The drain stops with no save
+                                                    write in that cycle
+   Restore cancel      s_cancel_restore_i           The restore stops with no save
+                                                    read in that cycle
    ==================  ===========================  ===================================
+
+S takes B in the cycle after the last accumulate of every slot issued before
+the first slot that carries s_take_b, and never before the cycle after that
+slot issues. qld_cnu counts the slots between issue and accumulate to find that
+cycle, so the take is timed from the outgoing pass, whatever the hold of the
+incoming code. For passes run back to back, S takes B in cycle 10 + H_out after
+the last slot of the outgoing pass, where H_out is the hold of its code, and
+s_loaded_o pulses in the next cycle with the tag of the slots that last updated
+B. For equal holds this is also the accumulate cycle of the first incoming
+slot, which still sees B before its own update. Only one take may be pending,
+so a pass that sets s_take_b must not issue before s_loaded_o of the previous
+take.
+
+F takes B on a self-loop at the earliest in cycle 13 + H after the last slot of
+the previous pass, once its pass result is known, and bank B is complete from
+cycle 10 + H. qld_cnu therefore places no bound on the turnaround of 14 + H.
+When H falls between passes, qld_seq inserts H_out - H_in bubbles, so the first
+incoming slot accumulates no earlier than the cycle after the last outgoing
+one. qld_cnu asserts that no two slots reach the accumulate stage together.
 
 A restore may start while a drain runs, and then the chain shifts once per cycle
 for both. The drain keeps writing head chunks until every chunk of its owner has
-been written, and the restore fills the chain from the tail, so after the
-restore the chain holds the restored context in order. Drain and restore always
-name different contexts, so their save RAMs differ.
+been written, and the restore fills the chain from the tail, replacing only
+chunks that the drain has written, so after the restore the chain holds the
+restored context in order. Drain and restore always name different contexts,
+so their save RAMs differ.
 
-s_loaded_o pulses when S takes B, with the tag of the slots that last updated B.
+A cancel acts on the transfer already under way. A drain cancel leaves a
+restore running and a restore cancel leaves a drain running, and after either
+S holds no state that may be loaded into F, except a restore that completes
+after a drain cancel. A take or a restore request in the cycle of a cancel
+still starts, and a cancel never stops a pending take.
 
 4.2 Ownership Rules
 -------------------
@@ -207,15 +263,16 @@ in S while draining, in S and its save RAM, or in its save RAM alone. The rules
 below keep every move safe.
 
 1. A pass with f_src = S starts only when S holds the newest state of that
-   context in order (restore done, or drain done).
+   context in order (restore done, or drain done) and no take is pending.
 2. A restore starts only when S holds no state that is needed, and only for a
    context whose newest state is in its save RAM alone.
 3. A pass of a context other than the one whose newest state is in bank B sets
    s_take_b when that state is still needed, and starts only when S will be
-   free at cycle 9 of its first slot. S is free when it holds nothing, holds a
-   state that its save RAM also holds, or is taken into F by this pass.
-4. The end of a job cancels the drain or restore that names it and clears S if
-   S names it. A context is freed only when no slot in flight carries its tag.
+   free at the take. S is free when it holds nothing, holds a state that its
+   save RAM also holds, or is taken into F by this pass.
+4. The end of a job cancels the drain or restore that names it
+   (s_cancel_drain_i or s_cancel_restore_i) and clears S if S names it. A
+   context is freed only when no slot in flight carries its tag.
 
 5. Fair Share
 =============

@@ -564,6 +564,7 @@ module cnu_bench
   int seen_split;
   int seen_hold[MAX_HOLD+1];
   int seen_hold_fall;
+  int seen_tight_loop;
   int seen_hold_rise;
 
   function automatic int v2c_value(logic [MSG_W-1:0] raw);
@@ -845,6 +846,7 @@ module cnu_bench
     issue_start = pick_start;
     issue_take  = pick_take;
     issue_quiet = chance(1, 3);
+    if (pick_source == FSRC_B && n == ready_cycle[pick]) seen_tight_loop++;
     if (last_acc == n + ST_ACC + last_hold) begin
       if (issue_hold < last_hold) seen_hold_fall++;
       if (issue_hold > last_hold) seen_hold_rise++;
@@ -1411,7 +1413,8 @@ module cnu_bench
              seen_far_row, " stripes %0d, rows of 80 %0d and 160 %0d, split slots %0d,",
              seen_stripe, seen_row_80, seen_row_160, seen_split, " holds %0d/%0d/%0d/%0d/%0d,",
              seen_hold[0], seen_hold[1], seen_hold[2], seen_hold[3], seen_hold[4],
-             " hold falls %0d and rises %0d", seen_hold_fall, seen_hold_rise);
+             " hold falls %0d and rises %0d, self-loops at 14 + H %0d", seen_hold_fall,
+             seen_hold_rise, seen_tight_loop);
     check(seen_take >= 5, $sformatf("coverage: %0d takes", seen_take));
     check(seen_take_last_chunk >= 1, "coverage: no take on the last drain chunk");
     check(seen_take_waits >= 5, $sformatf("coverage: %0d takes waiting", seen_take_waits));
@@ -1447,6 +1450,8 @@ module cnu_bench
     for (int h = 0; h <= MAX_HOLD; h++) begin
       check(seen_hold[h] >= 100, $sformatf("coverage: %0d slots with hold %0d", seen_hold[h], h));
     end
+    check(seen_tight_loop >= 20, $sformatf(
+          "coverage: %0d self-loops at the shortest turnaround", seen_tight_loop));
     check(seen_hold_fall >= 5 && seen_hold_rise >= 5, $sformatf(
           "coverage: %0d hold falls and %0d rises between passes", seen_hold_fall, seen_hold_rise));
   endtask
