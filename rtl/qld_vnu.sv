@@ -39,11 +39,14 @@ module qld_vnu
     output logic [COUNT_W-1:0] pass_flips_o
 );
 
-  // Four c2v, LLR plus four c2v (also the clamped posterior), exact column sum
+  // Four c2v, the exact column total of the LLR and up to 20 c2v, the clamped
+  // posterior and a posterior minus one c2v
   localparam int unsigned SUM_W = MSG_W + 2;
+  localparam int unsigned TOTAL_W = MSG_W + 5;
   localparam int unsigned POST_W = MSG_W + 3;
   localparam int unsigned WIDE_W = MSG_W + 4;
   localparam int unsigned LIMIT_W = MSG_W - 1;
+  localparam int unsigned STAGES = MAX_HOLD + 1;
   localparam int unsigned GROUP = 16;
   localparam int unsigned GROUPS = Z / GROUP;
   localparam int unsigned GROUP_CNT_W = $clog2(GROUP) + 1;
@@ -52,6 +55,10 @@ module qld_vnu
 
   if (LANES != 4 || GROUPS * GROUP != Z || MSG_W < 4 || LIMIT_W > ARITH_W) begin : g_bad_params
     $error("qld_vnu: four lanes, Z a multiple of 16 and MSG_W of at least 4 are required");
+  end
+
+  if ((LANES * STAGES) * (2 ** (MSG_W - 1)) + 2 ** (LLR_W - 1) > 2 ** (TOTAL_W - 1)) begin : g_bad_total
+    $error("qld_vnu: the column total does not fit");
   end
 
   // ---------------------------------------------------------------------------
@@ -68,12 +75,33 @@ module qld_vnu
   end
 
   // ---------------------------------------------------------------------------
-  // Cycle 4: slot sums
+  // Hold line state
   // ---------------------------------------------------------------------------
-  logic signed [MSG_W-1:0] c2v_in[LANES][Z];
-  logic signed [SUM_W-1:0] in_sum[Z];
-  logic signed [POST_W-1:0] in_base[Z];
+  // Stage 0 is loaded in cycle 5 and a slot of hold H leaves from stage H. A
+  // stage marked open belongs to a column whose last slot has not arrived yet.
+  slot_meta_t                meta_q [STAGES];
+  logic        [HOLD_W-1:0]  hold_q [STAGES];
+  logic                      open_q [STAGES];
+  logic signed [ MSG_W-1:0]  c2v_q  [STAGES] [LANES] [Z];
+  logic signed [TOTAL_W-1:0] total_q[STAGES] [    Z];
+  logic        [     Z-1:0]  hard_q [STAGES];
+  logic                      shift  [STAGES];
+  logic        [STAGES-1:0]  tap;
 
+  // ---------------------------------------------------------------------------
+  // Cycle 4: slot sums and running column total
+  // ---------------------------------------------------------------------------
+  logic signed [  MSG_W-1:0] c2v_in  [LANES] [Z];
+  logic signed [  SUM_W-1:0] in_sum  [    Z];
+  logic signed [TOTAL_W-1:0] total_in[    Z];
+  logic        [ HOLD_W-1:0] hold_in;
+  logic                      close;
+
+  assign hold_in = code_cfg_i[c2v_meta_i.code].hold;
+  assign close   = c2v_meta_i.valid && c2v_meta_i.col_last;
+
+  // A later slot of a column adds to the running total of the slot before it,
+  // which is in stage 0 because the slots of a column arrive back to back
   always_comb begin
     for (int unsigned l = 0; l < LANES; l++) begin
       for (int unsigned j = 0; j < Z; j++) begin
@@ -84,73 +112,123 @@ module qld_vnu
     for (int unsigned j = 0; j < Z; j++) begin
       in_sum[j] = (SUM_W'(c2v_in[0][j]) + SUM_W'(c2v_in[1][j]))
           + (SUM_W'(c2v_in[2][j]) + SUM_W'(c2v_in[3][j]));
-      in_base[j] = POST_W'(in_sum[j]) + POST_W'($signed(chan_c4_q[j]));
+      if (c2v_meta_i.col_first) begin
+        total_in[j] = TOTAL_W'(in_sum[j]) + TOTAL_W'($signed(chan_c4_q[j]));
+      end else begin
+        total_in[j] = TOTAL_W'(in_sum[j]) + total_q[0][j];
+      end
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Split-column hold, cycle 5
+  // Split-column hold, cycles 5 to 5 + H
   // ---------------------------------------------------------------------------
-  slot_meta_t               hold_meta_q;
-  logic signed [ MSG_W-1:0] hold_c2v_q  [LANES] [Z];
-  logic signed [ SUM_W-1:0] hold_sum_q  [    Z];
-  logic signed [POST_W-1:0] hold_base_q [    Z];
-  logic        [     Z-1:0] hold_hard_q;
-  logic signed [ SUM_W-1:0] prev_sum_q  [    Z];
+  // A slot moves on only until it reaches the stage of its own hold
+  assign shift[0] = c2v_meta_i.valid;
+  for (genvar stage = 1; stage < STAGES; stage++) begin : g_shift
+    assign shift[stage] = meta_q[stage-1].valid && (hold_q[stage-1] >= HOLD_W'(stage));
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      hold_meta_q <= '0;
+      for (int unsigned s = 0; s < STAGES; s++) begin
+        meta_q[s] <= '0;
+        hold_q[s] <= '0;
+        open_q[s] <= 1'b0;
+      end
     end else begin
-      hold_meta_q <= c2v_meta_i;
+      if (shift[0]) begin
+        meta_q[0] <= c2v_meta_i;
+        hold_q[0] <= hold_in;
+      end else begin
+        meta_q[0].valid <= 1'b0;
+      end
+      open_q[0] <= shift[0] && !c2v_meta_i.col_last;
+
+      for (int unsigned s = 1; s < STAGES; s++) begin
+        if (shift[s]) begin
+          meta_q[s] <= meta_q[s-1];
+          hold_q[s] <= hold_q[s-1];
+        end else begin
+          meta_q[s].valid <= 1'b0;
+        end
+        open_q[s] <= shift[s] && open_q[s-1] && !close;
+      end
     end
   end
 
-  // prev_sum_q takes the sum leaving the hold, so a second slot finds its first there
+  // The last slot of a column hands its total to the earlier slots still open
   always_ff @(posedge clk_i) begin
-    if (c2v_meta_i.valid) begin
-      hold_c2v_q  <= c2v_in;
-      hold_sum_q  <= in_sum;
-      hold_base_q <= in_base;
-      prev_sum_q  <= hold_sum_q;
+    if (shift[0]) begin
+      c2v_q[0]   <= c2v_in;
+      total_q[0] <= total_in;
       for (int unsigned j = 0; j < Z; j++) begin
-        hold_hard_q[j] <= chan_c4_q[j][LLR_W-1];
+        hard_q[0][j] <= chan_c4_q[j][LLR_W-1];
+      end
+    end
+
+    for (int unsigned s = 1; s < STAGES; s++) begin
+      if (shift[s]) begin
+        c2v_q[s]   <= c2v_q[s-1];
+        hard_q[s]  <= hard_q[s-1];
+        total_q[s] <= (close && open_q[s-1]) ? total_in : total_q[s-1];
       end
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Cycle 5: posterior
+  // Hold tap
   // ---------------------------------------------------------------------------
-  logic signed [ SUM_W-1:0] partner_sum    [Z];
-  logic signed [WIDE_W-1:0] post_exact     [Z];
-  logic signed [POST_W-1:0] post_clamped   [Z];
+  slot_meta_t                tap_meta;
+  logic signed [  MSG_W-1:0] tap_c2v  [LANES] [Z];
+  logic signed [TOTAL_W-1:0] tap_total[    Z];
+  logic        [      Z-1:0] tap_hard;
+
+  for (genvar stage = 0; stage < STAGES; stage++) begin : g_tap
+    assign tap[stage] = meta_q[stage].valid && (hold_q[stage] == HOLD_W'(stage));
+  end
+
+  always_comb begin
+    tap_meta  = '0;
+    tap_c2v   = c2v_q[0];
+    tap_total = total_q[0];
+    tap_hard  = hard_q[0];
+    for (int unsigned s = 1; s < STAGES; s++) begin
+      if (tap[s]) begin
+        tap_c2v   = c2v_q[s];
+        tap_total = total_q[s];
+        tap_hard  = hard_q[s];
+      end
+    end
+    for (int unsigned s = 0; s < STAGES; s++) begin
+      if (tap[s]) begin
+        tap_meta = meta_q[s];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Cycle 5 + H: posterior
+  // ---------------------------------------------------------------------------
+  logic signed [POST_W-1:0] post_clamped  [Z];
   logic        [     Z-1:0] post_saturated;
 
-  // The exact sum is one bit wider than the posterior, so a clamp is needed
-  // exactly when its top two bits differ
+  // A clamp is needed when the bits above the posterior's sign are not all
+  // copies of it
   always_comb begin
     for (int unsigned j = 0; j < Z; j++) begin
-      if (hold_meta_q.split_first) begin
-        partner_sum[j] = in_sum[j];
-      end else if (hold_meta_q.split_second) begin
-        partner_sum[j] = prev_sum_q[j];
-      end else begin
-        partner_sum[j] = '0;
-      end
-
-      post_exact[j] = WIDE_W'(hold_base_q[j]) + WIDE_W'(partner_sum[j]);
-      post_saturated[j] = post_exact[j][WIDE_W-1] != post_exact[j][WIDE_W-2];
+      post_saturated[j] = (tap_total[j][TOTAL_W-1:POST_W-1] != '0)
+          && (tap_total[j][TOTAL_W-1:POST_W-1] != '1);
       if (post_saturated[j]) begin
-        post_clamped[j] = {post_exact[j][WIDE_W-1], {(POST_W - 1) {!post_exact[j][WIDE_W-1]}}};
+        post_clamped[j] = {tap_total[j][TOTAL_W-1], {(POST_W - 1) {!tap_total[j][TOTAL_W-1]}}};
       end else begin
-        post_clamped[j] = post_exact[j][POST_W-1:0];
+        post_clamped[j] = tap_total[j][POST_W-1:0];
       end
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Posterior stage, cycle 6
+  // Posterior stage, cycle 6 + H
   // ---------------------------------------------------------------------------
   slot_meta_t                post_meta_q;
   logic signed [ POST_W-1:0] post_q       [    Z];
@@ -160,7 +238,7 @@ module qld_vnu
   logic signed [ WIDE_W-1:0] limit_low_q;
   logic        [LIMIT_W-1:0] limit;
 
-  assign limit = code_cfg_i[hold_meta_q.code].limit[LIMIT_W-1:0];
+  assign limit = code_cfg_i[tap_meta.code].limit[LIMIT_W-1:0];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -168,24 +246,24 @@ module qld_vnu
       limit_high_q <= '0;
       limit_low_q  <= '0;
     end else begin
-      post_meta_q  <= hold_meta_q;
+      post_meta_q  <= tap_meta;
       limit_high_q <= $signed(WIDE_W'(limit));
       limit_low_q  <= -$signed(WIDE_W'(limit));
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (hold_meta_q.valid) begin
+    if (tap_meta.valid) begin
       post_q     <= post_clamped;
-      post_c2v_q <= hold_c2v_q;
+      post_c2v_q <= tap_c2v;
       for (int unsigned j = 0; j < Z; j++) begin
-        flip_q[j] <= post_exact[j][WIDE_W-1] ^ hold_hard_q[j];
+        flip_q[j] <= tap_total[j][TOTAL_W-1] ^ tap_hard[j];
       end
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Cycle 6: v2c and flip groups
+  // Cycle 6 + H: v2c and flip groups
   // ---------------------------------------------------------------------------
   logic signed [     WIDE_W-1:0] v2c_exact     [ LANES] [Z];
   logic signed [      MSG_W-1:0] v2c_clamped   [ LANES] [Z];
@@ -229,7 +307,7 @@ module qld_vnu
   end
 
   // ---------------------------------------------------------------------------
-  // Output stage, cycle 7
+  // Output stage, cycle 7 + H
   // ---------------------------------------------------------------------------
   slot_meta_t                    out_meta_q;
   logic signed [      MSG_W-1:0] v2c_q        [ LANES] [Z];
@@ -265,14 +343,14 @@ module qld_vnu
   // A column writes its hard decisions and counts its flips on its last slot
   logic column_end;
 
-  assign column_end    = out_meta_q.valid && !out_meta_q.split_first;
+  assign column_end    = out_meta_q.valid && out_meta_q.col_last;
   assign hd_wr_valid_o = column_end;
   assign hd_wr_tag_o   = out_meta_q.tag;
   assign hd_wr_addr_o  = out_meta_q.col;
   assign hd_wr_data_o  = hd_q;
 
   // ---------------------------------------------------------------------------
-  // Cycle 7: flip total of the pass
+  // Cycle 7 + H: flip total of the pass
   // ---------------------------------------------------------------------------
   logic [COLUMN_W-1:0] count_tree    [TREE_LEVELS+1][GROUPS];
   logic [COLUMN_W-1:0] column_flips;
@@ -321,19 +399,16 @@ module qld_vnu
   // ---------------------------------------------------------------------------
   // Checks
   // ---------------------------------------------------------------------------
-  logic second_matches;
+  logic continues;
 
-  assign second_matches = c2v_meta_i.valid && c2v_meta_i.split_second
-      && c2v_meta_i.col == hold_meta_q.col && c2v_meta_i.tag == hold_meta_q.tag;
+  assign continues = c2v_meta_i.valid && !c2v_meta_i.col_first && c2v_meta_i.col == meta_q[0].col
+      && c2v_meta_i.tag == meta_q[0].tag && c2v_meta_i.code == meta_q[0].code;
 
   `QLD_ASSERT_KNOWN(a_meta_valid_known, c2v_meta_i.valid)
-  `QLD_ASSERT(a_split_one_flag,
-              c2v_meta_i.valid |-> !(c2v_meta_i.split_first && c2v_meta_i.split_second))
-  `QLD_ASSERT(a_split_second_follows,
-              hold_meta_q.valid && hold_meta_q.split_first |-> second_matches)
-  `QLD_ASSERT(
-      a_split_first_precedes,
-      c2v_meta_i.valid && c2v_meta_i.split_second |-> hold_meta_q.valid && hold_meta_q.split_first)
+  `QLD_ASSERT(a_hold_range, c2v_meta_i.valid |-> 32'(hold_in) <= MAX_HOLD)
+  `QLD_ASSERT(a_column_back_to_back, open_q[0] |-> continues)
+  `QLD_ASSERT(a_column_opened, c2v_meta_i.valid && !c2v_meta_i.col_first |-> open_q[0])
+  `QLD_ASSERT(a_tap_one_slot, $onehot0(tap))
   `QLD_ASSERT(a_chan_known, c2v_meta_i.valid |-> !$isunknown(chan_c4_q))
   `QLD_ASSERT(a_flips_no_wrap, out_meta_q.valid && !out_meta_q.pass_first |-> flips_d >= flips_q)
   `QLD_ASSERT(a_flips_known, pass_flips_valid_o |-> !$isunknown(pass_flips_o))
@@ -344,8 +419,14 @@ module qld_vnu
                 c2v_meta_i.valid && c2v_meta_i.lane[lane].valid |-> !$isunknown(c2v_i[lane]))
   end
 
-  `QLD_COVER(c_split_column, hold_meta_q.valid && hold_meta_q.split_first)
-  `QLD_COVER(c_posterior_clamped, hold_meta_q.valid && |post_saturated)
+  // A column longer than its hold allows would leave with a partial total
+  for (genvar stage = 0; stage < STAGES; stage++) begin : g_stage_check
+    `QLD_ASSERT(a_tap_column_complete, tap[stage] |-> !open_q[stage])
+    `QLD_COVER(c_tap, tap[stage])
+    `QLD_COVER(c_tap_split, tap[stage] && !meta_q[stage].col_last)
+  end
+
+  `QLD_COVER(c_posterior_clamped, tap_meta.valid && |post_saturated)
   `QLD_COVER(c_pass_one_slot, out_meta_q.valid && out_meta_q.pass_first && out_meta_q.pass_last)
 
 endmodule

@@ -8,7 +8,7 @@ module vnu_bench
     parameter int unsigned       Z      = 256,
     parameter int unsigned       MSG_W  = 5,
     parameter longint            SEED   = 1,
-    parameter int unsigned       PASSES = 40,
+    parameter int unsigned       PASSES = 8,
     parameter logic        [4:0] LIMIT0 = 5'd15,
     parameter logic        [4:0] LIMIT1 = 5'd7
 ) (
@@ -24,7 +24,15 @@ module vnu_bench
   localparam int POST_MIN = -(2 ** (MSG_W + 2));
   localparam int POST_MAX = 2 ** (MSG_W + 2) - 1;
   localparam int META_W = $bits(slot_meta_t);
+  localparam int HOLDS = MAX_HOLD + 1;
   localparam int MAX_SHOW = 10;
+
+  // Input to output, in cycles, for a hold of 0
+  localparam int LATENCY = 3;
+
+  // A phase runs both code slots at fixed holds and ends empty
+  localparam int PHASES = HOLDS * HOLDS;
+  localparam int DRAIN = 12;
 
   typedef logic [LANES-1:0][Z-1:0][MSG_W-1:0] c2v_word_t;
   typedef logic [LANES-1:0][Z-1:0][MSG_W:0] v2c_word_t;
@@ -35,10 +43,10 @@ module vnu_bench
     c2v_word_t    c2v;
     chan_word_t   chan;
     v2c_word_t    v2c;
-    logic         hd_valid;
     logic [Z-1:0] hd;
-    logic         flips_valid;
     int           flips;
+    int           phase;
+    int           hold;
   } element_t;
 
   // ---------------------------------------------------------------------------
@@ -111,9 +119,18 @@ module vnu_bench
   // ---------------------------------------------------------------------------
   // Stimulus and expected results
   // ---------------------------------------------------------------------------
-  element_t stream[$];
+  // Element t enters in bench cycle t. expected_at[c] names the element whose
+  // v2c leaves in bench cycle c, and flips_at[c] the pass total due then.
+  element_t stream       [$];
+  int       expected_at  [int];
+  int       flips_at     [int];
+  int       last_exit;
+  int       phase_hold   [PHASES] [CODE_SLOTS];
+  int       column_count [HOLDS] [HOLDS];
+  int       mixed_count  [HOLDS] [HOLDS];
+  int       min_gap_count;
 
-  function automatic element_t bubble();
+  function automatic void push_bubble(int phase);
     element_t element;
     element.meta = random_meta();
     element.meta.valid = 1'b0;
@@ -121,9 +138,23 @@ module vnu_bench
       element.chan[j] = LLR_W'(next_random());
       for (int l = 0; l < int'(LANES); l++) element.c2v[l][j] = MSG_W'(next_random());
     end
-    element.hd_valid    = 1'b0;
-    element.flips_valid = 1'b0;
-    return element;
+    element.phase = phase;
+    element.hold  = 0;
+    stream.push_back(element);
+  endfunction
+
+  // A slot may enter only if it leaves after every slot already in flight.
+  // Returns the bubbles that were needed.
+  function automatic int push_slot(element_t element);
+    int bubbles = 0;
+    while (stream.size() + LATENCY + element.hold <= last_exit) begin
+      push_bubble(element.phase);
+      bubbles++;
+    end
+    last_exit = stream.size() + LATENCY + element.hold;
+    expected_at[last_exit] = stream.size();
+    stream.push_back(element);
+    return bubbles;
   endfunction
 
   // Column styles: 0 legal random, 1 most negative, 2 most positive, 3 any value
@@ -150,31 +181,35 @@ module vnu_bench
     return value;
   endfunction
 
-  function automatic void add_column(slot_meta_t pass_meta, logic [COL_W-1:0] col, bit split,
-                                     int limit, inout int pass_flips);
-    element_t slot         [2];
-    int       slots;
+  // Every slot of a column carries the same channel word, as the channel RAM
+  // returns the same column for each of them
+  function automatic int add_column(slot_meta_t pass_meta, logic [COL_W-1:0] col, int slots,
+                                    int hold, int phase, int limit, inout int pass_flips);
+    element_t slot         [MAX_HOLD + 1];
     int       style;
     int       llr          [Z];
     int       column_flips;
+    int       bubbles;
 
-    slots = split ? 2 : 1;
     style = below(4);
     for (int s = 0; s < slots; s++) begin
-      slot[s].meta              = pass_meta;
-      slot[s].meta.valid        = 1'b1;
-      slot[s].meta.pass_first   = 1'b0;
-      slot[s].meta.pass_last    = 1'b0;
-      slot[s].meta.split_first  = split && s == 0;
-      slot[s].meta.split_second = split && s == 1;
-      slot[s].meta.col          = col;
+      slot[s].meta            = pass_meta;
+      slot[s].meta.valid      = 1'b1;
+      slot[s].meta.pass_first = 1'b0;
+      slot[s].meta.pass_last  = 1'b0;
+      slot[s].meta.col_first  = s == 0;
+      slot[s].meta.col_last   = s == slots - 1;
+      slot[s].meta.col        = col;
+      slot[s].phase           = phase;
+      slot[s].hold            = hold;
+      slot[s].flips           = -1;
       for (int l = 0; l < int'(LANES); l++) begin
         slot[s].meta.lane[l] = lane_entry_t'($bits(lane_entry_t)'(next_random()));
         slot[s].meta.lane[l].valid = below(20) < ((style == 1 || style == 2) ? 19 : 16);
       end
     end
 
-    // Posterior of every bit from the valid lanes of both slots
+    // Posterior of every bit from the valid lanes of every slot
     column_flips = 0;
     for (int j = 0; j < int'(Z); j++) begin
       int sum;
@@ -205,41 +240,68 @@ module vnu_bench
     end
 
     pass_flips += column_flips;
-    for (int s = 0; s < slots; s++) begin
-      slot[s].hd_valid    = s == slots - 1;
-      slot[s].flips_valid = 1'b0;
-      slot[s].flips       = 0;
-      stream.push_back(slot[s]);
-    end
+    bubbles = 0;
+    for (int s = 0; s < slots; s++) bubbles += push_slot(slot[s]);
+    column_count[hold][slots-1]++;
+    return bubbles;
   endfunction
 
-  function automatic void build_stream();
+  // Passes alternate between the two code slots at random, back to back
+  // where the holds allow it, sometimes with extra bubbles between them and
+  // between columns as a chased pass would send
+  function automatic void build_phase(int phase);
+    int previous_hold = -1;
     for (int pass = 0; pass < int'(PASSES); pass++) begin
       slot_meta_t pass_meta;
+      int         hold;
       int         columns;
       int         first;
       int         limit;
       int         pass_flips;
+      int         bubbles;
 
       pass_meta = random_meta();
       pass_meta.pass = ITER_W'(pass);
+      pass_meta.code = below(2) == 1;
+      hold = phase_hold[phase][pass_meta.code];
       limit = (pass_meta.code ? int'(LIMIT1) : int'(LIMIT0)) % (2 ** (MSG_W - 1));
-      columns = below(4) == 0 ? 1 : between(2, 12);
-      first = stream.size();
+      columns = below(5) == 0 ? 1 : between(2, 8);
       pass_flips = 0;
+      first = -1;
+
       for (int col = 0; col < columns; col++) begin
-        add_column(pass_meta, COL_W'(col), below(3) == 0, limit, pass_flips);
+        int slots = below(3) == 0 ? hold + 1 : between(1, hold + 1);
+        bubbles = add_column(pass_meta, COL_W'(col), slots, hold, phase, limit, pass_flips);
+        if (col == 0) begin
+          first = stream.size() - slots;
+          if (previous_hold >= 0) begin
+            mixed_count[previous_hold][hold]++;
+            if (bubbles == previous_hold - hold && bubbles > 0) min_gap_count++;
+          end
+        end
         if (col != columns - 1 && below(6) == 0) begin
-          for (int n = between(1, 3); n > 0; n--) stream.push_back(bubble());
+          for (int n = between(1, 3); n > 0; n--) push_bubble(phase);
         end
       end
       stream[first].meta.pass_first = 1'b1;
       stream[$].meta.pass_last      = 1'b1;
-      stream[$].flips_valid         = 1'b1;
       stream[$].flips               = pass_flips;
-      for (int n = below(3) == 0 ? between(1, 4) : 0; n > 0; n--) stream.push_back(bubble());
+      flips_at[last_exit+1]         = pass_flips;
+      previous_hold                 = hold;
+      for (int n = below(4) == 0 ? between(1, 4) : 0; n > 0; n--) push_bubble(phase);
     end
-    for (int n = 0; n < 8; n++) stream.push_back(bubble());
+  endfunction
+
+  // Every pair of holds gets a phase, so every hold meets every other
+  function automatic void build_stream();
+    last_exit = -1;
+    for (int phase = 0; phase < PHASES; phase++) begin
+      phase_hold[phase][0] = phase / HOLDS;
+      phase_hold[phase][1] = phase % HOLDS;
+      build_phase(phase);
+      for (int n = 0; n < DRAIN; n++) push_bubble(phase);
+      last_exit = -1;
+    end
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -247,72 +309,146 @@ module vnu_bench
   // ---------------------------------------------------------------------------
   int passed;
   int failed;
+  int v2c_latency  [HOLDS];
+  int flip_latency [HOLDS];
+  int entered      [$];
 
-  function automatic void report(bit ok, int index, string what);
+  function automatic void report(bit ok, int cycle, string what);
     if (ok) begin
       passed++;
     end else begin
       failed++;
-      if (failed <= MAX_SHOW) $display("vnu Z=%0d element %0d: %s mismatch", Z, index, what);
+      if (failed <= MAX_SHOW) $display("vnu Z=%0d cycle %0d: %s mismatch", Z, cycle, what);
     end
   endfunction
 
-  function automatic void check_outputs(int index);
+  function automatic void check_outputs(int cycle);
     element_t expected;
-    element_t flips_expected;
-    if (index < 0) return;
-    expected = stream[index];
-    report(v2c_meta_out === expected.meta, index, "meta");
-    report(hd_wr_valid === expected.hd_valid, index, "hard-decision write valid");
-    if (expected.meta.valid) begin
+    bit       due;
+
+    due = expected_at.exists(cycle);
+    report(v2c_meta_out.valid === due, cycle, "v2c valid");
+    if (due) begin
+      expected = stream[expected_at[cycle]];
+      report(v2c_meta_out === expected.meta, cycle, "meta");
+      report(hd_wr_valid === expected.meta.col_last, cycle, "hard-decision write valid");
       for (int l = 0; l < int'(LANES); l++) begin
         if (expected.meta.lane[l].valid) begin
-          report(v2c_out[l] === expected.v2c[l], index, $sformatf("v2c lane %0d", l));
+          report(v2c_out[l] === expected.v2c[l], cycle, $sformatf("v2c lane %0d", l));
         end
       end
-    end
-    if (expected.hd_valid) begin
-      report(
-          hd_wr_data === expected.hd && hd_wr_addr === expected.meta.col
-             && hd_wr_tag === expected.meta.tag,
-          index, "hard-decision write");
+      if (expected.meta.col_last) begin
+        report(
+            hd_wr_data === expected.hd && hd_wr_addr === expected.meta.col
+               && hd_wr_tag === expected.meta.tag,
+            cycle, "hard-decision write");
+      end
+    end else begin
+      report(hd_wr_valid === 1'b0, cycle, "hard-decision write valid");
     end
 
-    if (index >= 1) begin
-      flips_expected = stream[index-1];
-      report(flips_valid === flips_expected.flips_valid, index - 1, "flips valid");
-      if (flips_expected.flips_valid) begin
-        report(int'(flips) == flips_expected.flips, index - 1, $sformatf(
-               "flips %0d against %0d", flips, flips_expected.flips));
+    report(flips_valid === flips_at.exists(cycle), cycle, "flips valid");
+    if (flips_at.exists(cycle)) begin
+      report(int'(flips) == flips_at[cycle], cycle, $sformatf(
+             "flips %0d against %0d", flips, flips_at[cycle]));
+    end
+  endfunction
+
+  // Latency is measured from the ports alone: slots leave in the order they
+  // entered, and the flip total follows the last slot of a pass
+  int last_out_hold;
+  int last_out_cycle;
+  int last_out_entry;
+
+  function automatic void measure(int cycle);
+    int entry;
+    int hold;
+    if (flips_valid === 1'b1 && last_out_cycle >= 0) begin
+      hold = last_out_hold;
+      if (flip_latency[hold] < 0) flip_latency[hold] = cycle - last_out_entry;
+      last_out_cycle = -1;
+    end
+    if (v2c_meta_out.valid === 1'b1 && entered.size() != 0) begin
+      entry = entered.pop_front();
+      hold = stream[entry].hold;
+      if (v2c_latency[hold] < 0) v2c_latency[hold] = cycle - entry;
+      if (v2c_meta_out.pass_last) begin
+        last_out_hold  = hold;
+        last_out_cycle = cycle;
+        last_out_entry = entry;
       end
     end
   endfunction
 
   // ---------------------------------------------------------------------------
-  // Main loop: element t enters at cycle 4, its channel word three cycles
-  // earlier, and the stream ends in bubbles that carry the last checks out
+  // Main loop: element t enters in cycle t, its channel word three cycles
+  // earlier. Latencies are reported in cycles after issue, which is four
+  // cycles before the c2v arrive.
   // ---------------------------------------------------------------------------
   initial begin
-    passed = 0;
-    failed = 0;
-    done_o = 1'b0;
+    int phase;
+
+    passed         = 0;
+    failed         = 0;
+    done_o         = 1'b0;
+    min_gap_count  = 0;
+    last_out_cycle = -1;
+    last_out_hold  = 0;
+    last_out_entry = 0;
+    for (int h = 0; h < HOLDS; h++) begin
+      v2c_latency[h]  = -1;
+      flip_latency[h] = -1;
+      for (int k = 0; k < HOLDS; k++) begin
+        column_count[h][k] = 0;
+        mixed_count[h][k]  = 0;
+      end
+    end
+    build_stream();
+
     code_cfg = '0;
     code_cfg[0].limit = LIMIT0;
     code_cfg[1].limit = LIMIT1;
-    build_stream();
     c2v_meta_in = '0;
     c2v_in      = '0;
     chan_in     = '0;
+    phase       = -1;
 
     wait (rst_ni);
     for (int t = -3; t < stream.size(); t++) begin
       @(negedge clk_i);
-      check_outputs(t - 3);
+      check_outputs(t);
+      measure(t);
       if (t >= 0) begin
+        if (stream[t].phase != phase) begin
+          phase = stream[t].phase;
+          code_cfg[0].hold = HOLD_W'(phase_hold[phase][0]);
+          code_cfg[1].hold = HOLD_W'(phase_hold[phase][1]);
+        end
         c2v_meta_in = stream[t].meta;
         c2v_in      = stream[t].c2v;
+        if (stream[t].meta.valid) entered.push_back(t);
       end
       if (t + 3 < stream.size()) chan_in = stream[t+3].chan;
+    end
+
+    // Coverage of the stream itself
+    for (int h = 0; h < HOLDS; h++) begin
+      report(v2c_latency[h] == LATENCY + h, h, $sformatf(
+             "hold %0d v2c latency %0d", h, v2c_latency[h]));
+      report(flip_latency[h] == LATENCY + h + 1, h, $sformatf(
+             "hold %0d flips latency %0d", h, flip_latency[h]));
+      for (int k = 0; k <= h; k++) begin
+        report(column_count[h][k] != 0, h, $sformatf("no column of %0d slots at hold %0d", k + 1,
+                                                     h));
+      end
+      for (int k = 0; k < HOLDS; k++) begin
+        report(mixed_count[h][k] != 0, h, $sformatf("no pass of hold %0d after hold %0d", k, h));
+      end
+    end
+    report(min_gap_count != 0, 0, "no pass followed another with the fewest bubbles");
+    for (int h = 0; h < HOLDS; h++) begin
+      $display("vnu Z=%0d hold %0d: v2c in cycle %0d, flips in cycle %0d", Z, h,
+               v2c_latency[h] + 4, flip_latency[h] + 4);
     end
     done_o = 1'b1;
   end
