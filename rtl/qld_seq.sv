@@ -24,7 +24,7 @@ module qld_seq
     output logic                         ctab_gnt_o,
     output logic                         ctab_rvalid_o,
     output slot_entry_t                  ctab_rdata_o,
-    // Only the slot counts and enables of the code slots are used here
+    // Only the slot counts, holds and enables of the code slots are used here
     /* verilator lint_off UNUSEDSIGNAL */
     input  code_cfg_t   [CODE_SLOTS-1:0] code_cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -54,7 +54,7 @@ module qld_seq
   localparam int unsigned FIFO_DEPTH = 3;
   localparam int unsigned FIFO_PTR_W = 2;
   localparam int unsigned FIFO_CNT_W = 2;
-  localparam int unsigned STALL_W = $clog2(CHASE_LIMIT + 1);
+  localparam int unsigned BUBBLE_CNT_W = $clog2(CHASE_LIMIT + 1);
   localparam int unsigned FIRST_FETCH = 2;
 
   // ---------------------------------------------------------------------------
@@ -63,31 +63,33 @@ module qld_seq
   // index_q is the slot that issues next. Slots 0 and 1 of each code are kept
   // in flops, and later slots come through a short queue filled from the
   // table, so the issue check reads only registers.
-  slot_meta_t                   slot_q;
-  slot_meta_t                   slot_d;
-  logic                         active_q;
-  logic                         active_d;
-  tag_t                         tag_q;
-  logic                         code_q;
-  logic        [    ITER_W-1:0] pass_q;
-  logic                         chase_q;
-  logic                         take_q;
-  logic        [    SLOT_W-1:0] index_q;
-  logic        [    SLOT_W-1:0] last_q;
-  logic        [   STALL_W-1:0] stall_q;
-  slot_entry_t [CODE_SLOTS-1:0] head0_q;
-  slot_entry_t [CODE_SLOTS-1:0] head1_q;
-  slot_entry_t [CODE_SLOTS-1:0] ram_rdata;
+  slot_meta_t                     slot_q;
+  slot_meta_t                     slot_d;
+  logic                           active_q;
+  logic                           active_d;
+  tag_t                           tag_q;
+  logic                           code_q;
+  logic        [      ITER_W-1:0] pass_q;
+  logic                           chase_q;
+  logic                           take_q;
+  logic        [      SLOT_W-1:0] index_q;
+  logic        [      SLOT_W-1:0] last_q;
+  logic        [BUBBLE_CNT_W-1:0] bubble_count_q;
+  logic        [      HOLD_W-1:0] min_hold_q;
+  logic                           in_column_q;
+  slot_entry_t [  CODE_SLOTS-1:0] head0_q;
+  slot_entry_t [  CODE_SLOTS-1:0] head1_q;
+  slot_entry_t [  CODE_SLOTS-1:0] ram_rdata;
 
-  logic                         start;
-  logic        [   NSLOT_W-1:0] start_slots;
-  logic        [    SLOT_W-1:0] start_last;
-  logic        [   NSLOT_W-1:0] start_reads;
+  logic                           start;
+  logic        [     NSLOT_W-1:0] start_slots;
+  logic        [      SLOT_W-1:0] start_last;
+  logic        [     NSLOT_W-1:0] start_reads;
 
   assign seq_ready_o = !active_q;
   assign start = pass_start_i && seq_ready_o;
 
-  // The slot count is 1 to 256, so its low byte minus one is the last index
+  // The slot count is 1 to MAX_SLOTS, so the last index fits in SLOT_W bits
   assign start_slots = code_cfg_i[pass_cmd_i.code].slots;
   assign start_last = SLOT_W'(start_slots - 1'b1);
   assign start_reads = (start_slots > NSLOT_W'(FIRST_FETCH)) ?
@@ -253,10 +255,17 @@ module qld_seq
   // ---------------------------------------------------------------------------
   // Issue check
   // ---------------------------------------------------------------------------
-  // A chased pass issues a slot only once its block column is written and
-  // sends a bubble otherwise. After CHASE_LIMIT bubbles in a row it is given
-  // up with a closing slot that carries no circulant, reads the written
-  // column 0 and ends the pass, so the units behind see a normal pass end.
+  // A chased pass issues a slot only once its column is written and sends a
+  // bubble otherwise. The load only grows, so the later slots of a column
+  // follow its first back to back. After CHASE_LIMIT bubbles in total the
+  // pass is given up with a closing slot that carries no circulant, reads the
+  // written column 0 and ends the pass, so the units behind see a normal pass
+  // end.
+  //
+  // A slot must not leave the split-column hold before a slot issued earlier,
+  // so min_hold_q is the lowest hold that may issue in this cycle. It takes
+  // the hold of every issued slot and falls by one in every other cycle. A
+  // pass of a smaller hold therefore starts with uncharged hold bubbles.
   logic                     cur_active;
   tag_t                     cur_tag;
   logic                     cur_code;
@@ -273,6 +282,10 @@ module qld_seq
   logic                     bubble;
   logic                     give_up;
   logic                     pass_end;
+  logic        [HOLD_W-1:0] cur_hold;
+  logic                     hold_ok;
+  logic                     chase_bubble;
+  logic                     at_limit;
 
   assign cur_active = start || active_q;
   assign cur_tag    = start ? pass_cmd_i.tag : tag_q;
@@ -302,11 +315,15 @@ module qld_seq
     end
   end
 
+  assign cur_hold         = code_cfg_i[cur_code].hold;
+  assign hold_ok          = cur_hold >= min_hold_q;
   assign have_entry       = (cur_index < SLOT_W'(FIRST_FETCH)) || (fifo_count_q != '0);
   assign col_ready        = !cur_chase || (cur_entry.col < written);
-  assign issue            = cur_active && have_entry && col_ready;
+  assign issue            = cur_active && hold_ok && have_entry && col_ready;
   assign bubble           = cur_active && !issue;
-  assign give_up          = bubble && cur_chase && (stall_q == STALL_W'(CHASE_LIMIT));
+  assign at_limit         = bubble_count_q == BUBBLE_CNT_W'(CHASE_LIMIT);
+  assign give_up          = bubble && hold_ok && cur_chase && at_limit;
+  assign chase_bubble     = bubble && hold_ok && cur_chase && !at_limit;
   assign pass_end         = (issue && cur_index == cur_last) || give_up;
   assign fifo_pop         = issue && (cur_index >= SLOT_W'(FIRST_FETCH));
   assign flush            = give_up;
@@ -327,27 +344,31 @@ module qld_seq
       slot_d.pass_first = (cur_index == '0);
       slot_d.pass_last  = pass_end;
       slot_d.s_take_b   = cur_take && (cur_index == '0);
+      slot_d.col_first  = 1'b1;
+      slot_d.col_last   = 1'b1;
     end
     if (issue) begin
-      slot_d.split_first  = cur_entry.split_first;
-      slot_d.split_second = slot_q.valid && slot_q.split_first;
-      slot_d.col          = cur_entry.col;
-      slot_d.lane         = cur_entry.lane;
+      slot_d.col_first = cur_entry.col_first;
+      slot_d.col_last  = cur_entry.col_last;
+      slot_d.col       = cur_entry.col;
+      slot_d.lane      = cur_entry.lane;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      slot_q   <= '0;
-      active_q <= 1'b0;
-      tag_q    <= '0;
-      code_q   <= 1'b0;
-      pass_q   <= '0;
-      chase_q  <= 1'b0;
-      take_q   <= 1'b0;
-      index_q  <= '0;
-      last_q   <= '0;
-      stall_q  <= '0;
+      slot_q         <= '0;
+      active_q       <= 1'b0;
+      tag_q          <= '0;
+      code_q         <= 1'b0;
+      pass_q         <= '0;
+      chase_q        <= 1'b0;
+      take_q         <= 1'b0;
+      index_q        <= '0;
+      last_q         <= '0;
+      bubble_count_q <= '0;
+      min_hold_q     <= '0;
+      in_column_q    <= 1'b0;
     end else begin
       slot_q   <= slot_d;
       active_q <= active_d;
@@ -360,7 +381,24 @@ module qld_seq
         last_q  <= start_last;
       end
       index_q <= issue ? cur_index + 1'b1 : cur_index;
-      stall_q <= (bubble && !give_up) ? stall_q + 1'b1 : '0;
+
+      if (pass_end) begin
+        bubble_count_q <= '0;
+      end else if (chase_bubble) begin
+        bubble_count_q <= bubble_count_q + 1'b1;
+      end
+
+      if (issue || give_up) begin
+        min_hold_q <= cur_hold;
+      end else if (min_hold_q != '0) begin
+        min_hold_q <= min_hold_q - 1'b1;
+      end
+
+      if (pass_end) begin
+        in_column_q <= 1'b0;
+      end else if (issue) begin
+        in_column_q <= !cur_entry.col_last;
+      end
     end
   end
 
@@ -397,10 +435,13 @@ module qld_seq
   `QLD_ASSERT(a_start_read_idle, start |-> !read_q || flush_q)
   `QLD_ASSERT(a_chase_pass0,
               start && pass_cmd_i.chase |-> pass_cmd_i.pass == '0 && pass_cmd_i.f_src == FSRC_NONE)
-  `QLD_ASSERT(a_plain_no_bubble, cur_active && !cur_chase |-> issue)
+  `QLD_ASSERT(a_start_hold, start |-> 32'(cur_hold) <= MAX_HOLD)
+  `QLD_ASSERT(a_plain_no_bubble, cur_active && !cur_chase && hold_ok |-> issue)
+  `QLD_ASSERT(a_hold_at_start, cur_active && !hold_ok |-> cur_index == '0)
   `QLD_ASSERT(a_entry_ready, cur_active |-> have_entry)
-  `QLD_ASSERT(a_split_pair, slot_q.valid && slot_q.split_first |-> issue && !pass_end)
-  `QLD_ASSERT(a_first_slot, start && !pass_cmd_i.chase |=> slot_q.valid && slot_q.pass_first)
+  `QLD_ASSERT(a_column_back_to_back, in_column_q |-> issue)
+  `QLD_ASSERT(a_first_slot,
+              start && !pass_cmd_i.chase && hold_ok |=> slot_q.valid && slot_q.pass_first)
   `QLD_ASSERT(a_slot_same_pass, active_q && slot_q.valid && issue |=> $stable(slot_q.tag)
                                 && $stable(slot_q.pass))
   `QLD_ASSERT(a_last_index, issue |-> cur_index <= cur_last)
@@ -417,8 +458,11 @@ module qld_seq
   `QLD_ASSERT_KNOWN(a_abandon_known, abandon_valid_o)
   `QLD_COVER(c_back_to_back, slot_q.valid && slot_q.pass_last && start)
   `QLD_COVER(c_ctab_wait, ctab_req_i && !ctab_gnt_o)
-  `QLD_COVER(c_chase_bubble, bubble)
+  `QLD_COVER(c_chase_bubble, chase_bubble)
   `QLD_COVER(c_give_up, give_up)
   `QLD_COVER(c_give_up_first, give_up && cur_index == '0)
+  `QLD_COVER(c_hold_bubble, cur_active && !hold_ok)
+  `QLD_COVER(c_hold_bubbles_four, start && min_hold_q == HOLD_W'(MAX_HOLD) && cur_hold == '0)
+  `QLD_COVER(c_chase_split_column, cur_chase && in_column_q && issue)
 
 endmodule

@@ -79,21 +79,21 @@ module qld_vnu
   // ---------------------------------------------------------------------------
   // Stage 0 is loaded in cycle 5 and a slot of hold H leaves from stage H. A
   // stage marked open belongs to a column whose last slot has not arrived yet.
-  slot_meta_t                meta_q [STAGES];
-  logic        [HOLD_W-1:0]  hold_q [STAGES];
-  logic                      open_q [STAGES];
-  logic signed [ MSG_W-1:0]  c2v_q  [STAGES] [LANES] [Z];
-  logic signed [TOTAL_W-1:0] total_q[STAGES] [    Z];
-  logic        [     Z-1:0]  hard_q [STAGES];
-  logic                      shift  [STAGES];
-  logic        [STAGES-1:0]  tap;
+  slot_meta_t                meta_q  [STAGES];
+  logic        [ HOLD_W-1:0] hold_q  [STAGES];
+  logic                      open_q  [STAGES];
+  logic signed [  MSG_W-1:0] c2v_q   [STAGES] [LANES] [Z];
+  logic signed [TOTAL_W-1:0] total_q [STAGES] [    Z];
+  logic        [      Z-1:0] hard_q  [STAGES];
+  logic                      shift   [STAGES];
+  logic        [ STAGES-1:0] tap;
 
   // ---------------------------------------------------------------------------
   // Cycle 4: slot sums and running column total
   // ---------------------------------------------------------------------------
-  logic signed [  MSG_W-1:0] c2v_in  [LANES] [Z];
-  logic signed [  SUM_W-1:0] in_sum  [    Z];
-  logic signed [TOTAL_W-1:0] total_in[    Z];
+  logic signed [  MSG_W-1:0] c2v_in  [ LANES] [    Z];
+  logic signed [  SUM_W-1:0] in_sum  [     Z];
+  logic signed [TOTAL_W-1:0] total_in[     Z];
   logic        [ HOLD_W-1:0] hold_in;
   logic                      close;
 
@@ -210,7 +210,7 @@ module qld_vnu
   // ---------------------------------------------------------------------------
   // Cycle 5 + H: posterior
   // ---------------------------------------------------------------------------
-  logic signed [POST_W-1:0] post_clamped  [Z];
+  logic signed [POST_W-1:0] post_clamped   [Z];
   logic        [     Z-1:0] post_saturated;
 
   // A clamp is needed when the bits above the posterior's sign are not all

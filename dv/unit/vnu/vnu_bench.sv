@@ -121,13 +121,13 @@ module vnu_bench
   // ---------------------------------------------------------------------------
   // Element t enters in bench cycle t. expected_at[c] names the element whose
   // v2c leaves in bench cycle c, and flips_at[c] the pass total due then.
-  element_t stream       [$];
-  int       expected_at  [int];
-  int       flips_at     [int];
+  element_t stream        [     $];
+  int       expected_at   [int];
+  int       flips_at      [int];
   int       last_exit;
-  int       phase_hold   [PHASES] [CODE_SLOTS];
-  int       column_count [HOLDS] [HOLDS];
-  int       mixed_count  [HOLDS] [HOLDS];
+  int       phase_hold    [PHASES] [CODE_SLOTS];
+  int       column_count  [ HOLDS] [     HOLDS];
+  int       mixed_count   [ HOLDS] [     HOLDS];
   int       min_gap_count;
 
   function automatic void push_bubble(int phase);
@@ -187,7 +187,7 @@ module vnu_bench
                                     int hold, int phase, int limit, inout int pass_flips);
     element_t slot         [MAX_HOLD + 1];
     int       style;
-    int       llr          [Z];
+    int       llr          [           Z];
     int       column_flips;
     int       bubbles;
 
@@ -309,9 +309,9 @@ module vnu_bench
   // ---------------------------------------------------------------------------
   int passed;
   int failed;
-  int v2c_latency  [HOLDS];
-  int flip_latency [HOLDS];
-  int entered      [$];
+  int v2c_latency [HOLDS];
+  int flip_latency[HOLDS];
+  int entered     [    $];
 
   function automatic void report(bit ok, int cycle, string what);
     if (ok) begin
@@ -370,7 +370,7 @@ module vnu_bench
     end
     if (v2c_meta_out.valid === 1'b1 && entered.size() != 0) begin
       entry = entered.pop_front();
-      hold = stream[entry].hold;
+      hold  = stream[entry].hold;
       if (v2c_latency[hold] < 0) v2c_latency[hold] = cycle - entry;
       if (v2c_meta_out.pass_last) begin
         last_out_hold  = hold;
@@ -405,13 +405,13 @@ module vnu_bench
     end
     build_stream();
 
-    code_cfg = '0;
+    code_cfg          = '0;
     code_cfg[0].limit = LIMIT0;
     code_cfg[1].limit = LIMIT1;
-    c2v_meta_in = '0;
-    c2v_in      = '0;
-    chan_in     = '0;
-    phase       = -1;
+    c2v_meta_in       = '0;
+    c2v_in            = '0;
+    chan_in           = '0;
+    phase             = -1;
 
     wait (rst_ni);
     for (int t = -3; t < stream.size(); t++) begin
@@ -438,8 +438,8 @@ module vnu_bench
       report(flip_latency[h] == LATENCY + h + 1, h, $sformatf(
              "hold %0d flips latency %0d", h, flip_latency[h]));
       for (int k = 0; k <= h; k++) begin
-        report(column_count[h][k] != 0, h, $sformatf("no column of %0d slots at hold %0d", k + 1,
-                                                     h));
+        report(column_count[h][k] != 0, h, $sformatf("no column of %0d slots at hold %0d", k + 1, h
+               ));
       end
       for (int k = 0; k < HOLDS; k++) begin
         report(mixed_count[h][k] != 0, h, $sformatf("no pass of hold %0d after hold %0d", k, h));
