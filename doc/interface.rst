@@ -477,9 +477,9 @@ A latency-class hard job may start pass 0 while its plane is still loading.
 Bulk jobs never chase, because a chased pass shares the one-port channel RAM
 with the loader and ends no earlier than a pass started after the load. A slot issues only
 once its block column has been written, and a bubble issues otherwise. A chased
-pass that issues 32 bubbles in a row is abandoned and run again from its first
-slot once the load is complete, so a paused sense source never holds the
-pipeline.
+pass that has issued 32 bubbles in total while waiting for its columns is
+abandoned and run again from its first slot once the load is complete, so a
+paused or interleaved load never costs the pipeline more than 32 idle cycles.
 
 9. Reset
 ========

@@ -56,8 +56,15 @@ that are not built yet are listed too, because the requirements ask for them.
                                                           the 40,000 cells that route here, so a smaller layout
                                                           configuration or a unit-by-unit layout is needed
    17   An APB read of the table of an enabled code slot  The sequencer grants table access only between slot fetches
-        can wait up to one pass (about 257 cycles)
+        can wait up to one pass (about 297 cycles)
    18   No top-level test pauses a chased load, and none  The chase abandon rule and the bank-S rule behind these cases are
         sends a latency job while two bulk contexts       covered by unit-sched and unit-cnu only
         alternate
+   19   A chase of the default code that starts with few  The loader waits whenever the chase reads the same channel RAM,
+        columns written is always given up                so a chase that keeps pace with its load sends about one bubble a
+                                                          column and reaches the limit of 32 bubbles in total after about
+                                                          32 further columns. The latency job then waits for a later pass
+                                                          boundary. Found by reasoning, not measured at the top level
+   20   Codes with a hold above 0 have not run at the     qld_cnu, qld_sched and the model take the hold in other changes.
+        top level                                         The hold timing is measured by unit-vnu only
    ===  ================================================  ==================================================================

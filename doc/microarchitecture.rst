@@ -41,37 +41,44 @@ circulants, one per lane. Table 1 lists the units.
 ----------
 
 Every slot moves through the pipeline with the fixed delays of Table 2, counted
-in cycles from the cycle in which qld_seq drives it on slot_o (cycle 0). A cycle
-with slot_o.valid low is a bubble and moves down the pipeline like a slot. The
-slot metadata (slot_meta_t) travels with the data, and each unit delays it by
-its own latency.
+in cycles from the cycle in which qld_seq drives it on slot_o (cycle 0). H is
+the hold of the slot's code (code_cfg_t.hold, 0 to MAX_HOLD), and every stage
+from the output of qld_vnu on is H cycles later than the pipeline constants of
+qld_pkg, which are those of H = 0. A cycle with slot_o.valid low is a bubble
+and moves down the pipeline like a slot. The slot metadata (slot_meta_t)
+travels with the data, and each unit delays it by its own latency. The
+metadata carries the code slot, so every unit behind qld_vnu can find H.
 
 .. table:: Table 2. Stage timing
 
-   =====  ==========  ===========================================================
-   Cycle  Unit        Event
-   =====  ==========  ===========================================================
-   -1     qld_seq     f_load_o with f_src_o before the first slot of a pass.
-                      qld_cnu copies bank S or bank B into bank F at the end of
-                      this cycle
-   0      qld_seq     slot_o valid. qld_ctxmem takes the channel and sign read
-                      addresses from slot_o. qld_cnu registers the F rows of
-                      the slot
-   1      qld_ctxmem  Channel word and sign words valid (chan_rdata, sign_rdata)
-   2      qld_cnu     c2v_o and c2v_meta_o valid, in check order
-   4      qld_perm    inv_data_o and inv_meta_o valid, in variable order
-   7      qld_vnu     v2c_o (v2c and hard decision) and v2c_meta_o valid. A hard
-                      decision write for the column is presented
-   8      qld_vnu     pass_flips_o valid with the last slot of a pass
-   9      qld_perm    fwd_data_o and fwd_meta_o valid, in check order. qld_cnu
-                      updates bank B at the end of this cycle and presents the
-                      sign writes in this cycle
-   12     qld_cnu     pass_result_o valid for the last slot of a pass
-   =====  ==========  ===========================================================
+   ========  ==========  ===========================================================
+   Cycle     Unit        Event
+   ========  ==========  ===========================================================
+   -1        qld_seq     f_load_o with f_src_o in the start cycle of a pass.
+                         qld_cnu copies bank S or bank B into bank F at the end of
+                         this cycle
+   0         qld_seq     slot_o valid. qld_ctxmem takes the channel and sign read
+                         addresses from slot_o. qld_cnu registers the F rows of
+                         the slot
+   1         qld_ctxmem  Channel word and sign words valid (chan_rdata, sign_rdata)
+   2         qld_cnu     c2v_o and c2v_meta_o valid, in check order
+   4         qld_perm    inv_data_o and inv_meta_o valid, in variable order
+   5 to 5+H  qld_vnu     Split-column hold
+   7 + H     qld_vnu     v2c_o (v2c and hard decision) and v2c_meta_o valid. The
+                         hard-decision write of a column is presented with its
+                         last slot
+   8 + H     qld_vnu     pass_flips_o valid with the last slot of a pass
+   9 + H     qld_perm    fwd_data_o and fwd_meta_o valid, in check order. qld_cnu
+                         updates bank B at the end of this cycle and presents the
+                         sign writes in this cycle
+   12 + H    qld_cnu     pass_result_o valid for the last slot of a pass
+   ========  ==========  ===========================================================
 
-The sign word of an edge is read in cycle 0 and written in cycle 9 of its slot,
-so SIGN_DELAY is 9 and the code compiler keeps these two accesses of one lane in
-different banks (doc/interface.rst, section 7.2).
+The sign word of an edge is read in cycle 0 and written in cycle 9 + H of its
+slot. The code compiler keeps these two accesses of one lane in different
+banks for the distance SIGN_DELAY + H of the code (the interface specification,
+section 7.2). Each bank of a lane is its own one-port RAM, selected by bit 0
+of the sign address, so qld_ctxmem needs no knowledge of H.
 
 2.2 Pass Boundaries
 -------------------
@@ -84,19 +91,57 @@ the end of a pass. qld_seq drives seq_ready_next_o high in the cycle in which it
 forms the last slot of a pass, or when it is idle, and qld_sched makes its pick
 in that cycle and registers pass_start_o for the next.
 
-The pass result of pass p is valid in cycle 12 after its last slot. qld_sched
-raises pass_start_o for the same context in cycle 13 at the earliest, so the
-first slot of the next pass issues in cycle 14 and the self-loop turnaround is
-14 cycles.
+The pass result of pass p is valid in cycle 12 + H after its last slot.
+qld_sched raises pass_start_o for the same context in cycle 13 + H at the
+earliest, so the first slot of the next pass issues in cycle 14 + H and the
+self-loop turnaround is 14 + H cycles. The default code has H = 0 and keeps the
+turnaround of 14 cycles.
 
-A two-slot column issues its slots in consecutive cycles.
+A column of weight w takes ceil(w / 4) slots, which issue in consecutive
+cycles. Slots must leave the split-column hold in issue order, or two slots
+would meet in one stage. qld_seq therefore keeps min_hold_q, the smallest hold
+that a slot may issue with in the current cycle. It takes the hold of every
+issued slot and falls by one in every cycle that issues none. A pass whose code
+has a smaller hold than the pass before it starts with bubbles until its hold
+is allowed, which is H_out - H_in bubbles when it follows at once and fewer
+when the pipeline was idle in between. These hold bubbles fit into the ready
+handshake like the bubbles of a chase: they belong to the new pass, seq_ready_o
+and seq_ready_next_o stay low while they are sent, no queue is charged for
+them, and they do not count toward the chase limit. f_load_o is still given in
+the start cycle. Bank F changes only on f_load_o, so loading it a few cycles
+early is safe. The first slot of the new pass, which carries s_take_b, reaches
+its accumulate stage one cycle after the last accumulate of the outgoing pass
+when H falls, and H_in - H_out cycles later when H rises.
+
+The timing of each hold was measured by unit-vnu and is given in Table 3. The
+v2c and flip cycles come from the qld_vnu testbench, which drives qld_vnu alone
+and times its outputs at the ports. The turnaround comes from the second
+testbench of unit-vnu, in which qld_seq feeds qld_vnu through a four-cycle
+stand-in for the read, c2v and inverse rotation stages. That testbench starts
+the next pass of the same context and code five cycles after pass_flips_valid_o,
+which stands for the four cycles of qld_cnu to its pass result and the cycle
+of qld_sched, and measures from the last slot to the first slot on slot_o. The
+qld_cnu and qld_sched parts are therefore taken from Table 2, not measured. No
+top-level run with a hold above 0 was made.
+
+.. table:: Table 3. Measured timing by hold (make unit-vnu)
+
+   ====  ===========  ===================  ====================
+   H     v2c_o cycle  pass_flips_o cycle   Turnaround (cycles)
+   ====  ===========  ===================  ====================
+   0     7            8                    14
+   1     8            9                    15
+   2     9            10                   16
+   3     10           11                   17
+   4     11           12                   18
+   ====  ===========  ===================  ====================
 
 2.3 Slot Metadata
 -----------------
 
-Table 3 gives the meaning of the slot_meta_t fields.
+Table 4 gives the meaning of the slot_meta_t fields.
 
-.. table:: Table 3. Slot metadata
+.. table:: Table 4. Slot metadata
 
    ============  ==================================================================
    Field         Meaning
@@ -107,9 +152,9 @@ Table 3 gives the meaning of the slot_meta_t fields.
    pass          Pass index
    pass_first    First slot of the pass
    pass_last     Last slot of the pass
-   s_take_b      On the first slot of a pass: bank S takes bank B in cycle 9
-   split_first   First slot of a two-slot column
-   split_second  Second slot of a two-slot column
+   s_take_b      On the first slot of a pass: bank S takes bank B in cycle 9 + H
+   col_first     First slot of its column
+   col_last      Last slot of its column (a one-slot column has both flags)
    col           Block column
    lane          Lane entries of the slot (valid, row, shift, pos, saddr, row_last)
    ============  ==================================================================
@@ -142,12 +187,32 @@ weight, the flips of the pass from qld_vnu and the tag.
 ----------------------
 
 The channel word arrives in cycle 1 and is delayed to meet the c2v in cycle 4.
-The split-column hold registers every slot for one cycle, so the first slot of a
-two-slot column can add the c2v sum of the second slot, which is then one cycle
-behind it, and the second slot adds the held sum of the first. Posterior, hard
-decisions and v2c are formed in cycles 5 and 6. The hard decisions of a column
-are written once, on its one slot or its second slot, and the flips of the
-column are counted there too.
+In cycle 4 the c2v of the valid lanes of a slot are summed into a running
+column total. The first slot of a column (col_first) starts the total from the
+channel LLR, and every later slot adds its sum to the total of the slot before
+it, which is in stage 0 of the hold line because the slots of a column arrive
+back to back. The total is exact in MSG_W + 5 bits, enough for the LLR and 20
+c2v. Every slot of a column reads the same channel word.
+
+The hold line has MAX_HOLD + 1 stages. Stage 0 is loaded in cycle 5, and a slot
+moves one stage a cycle until it reaches stage H of its code, where it is read
+in cycle 5 + H. A stage holds the metadata, hold and c2v of its slot, the sign
+of the channel LLR and the column total, which is 7,936 data bits at Z = 256
+and MSG_W = 5. An open flag marks a slot whose column has not seen its last
+slot yet. When the last slot (col_last) enters stage 0, its total is also
+written into every open stage, and these hold exactly the earlier slots of the
+same column. A column of n slots has its last slot n - 1 cycles behind its
+first, so with n at most H + 1 every slot reads the complete posterior
+(a_tap_column_complete). With H = 0 the line is one register stage, as it was
+before holds were added, and the timing of the default code is unchanged.
+
+Stage H is chosen by a select over the stages, and the bubble rule of section
+2.2 lets at most one stage be chosen in a cycle (a_tap_one_slot). The posterior
+is the total clamped to MSG_W + 3 bits and is registered with the c2v of the
+slot in cycle 6 + H. v2c and hard decisions are formed from it and registered
+in cycle 7 + H. The hard decisions of a column are written once, with its last
+slot, and the flips of the column are counted there too. pass_flips_o follows
+in cycle 8 + H.
 
 3.3 Rotators
 ------------
@@ -164,9 +229,9 @@ barrel shifter of log2(Z) stages in two pipeline cycles.
 
 Banks F, B and S each hold MAX_ROWS x Z check states as a flat vector, row by
 row. Bank S is a chain of SAVE_CHUNKS chunks of SAVE_W (1,024) bits that shifts
-one chunk per cycle toward its head. Table 4 lists every move.
+one chunk per cycle toward its head. Table 5 lists every move.
 
-.. table:: Table 4. Bank moves
+.. table:: Table 5. Bank moves
 
    ==================  ===========================  ===================================
    Move                Trigger                      Effect
@@ -257,9 +322,9 @@ asserts the identity in every cycle (a_credit_conserved).
 Picks compare every pair of requesters in the cycle before and register the
 result as an order matrix. A pick is then an AND over the candidates of the
 cycle.
-Table 5 gives the age of each input when a pick is made.
+Table 6 gives the age of each input when a pick is made.
 
-.. table:: Table 5. Inputs of a pick
+.. table:: Table 6. Inputs of a pick
 
    ===============================  ====================================================
    Input                            Age at the pick
@@ -329,26 +394,30 @@ of each code are held in flops, and later slots pass through a three-entry queue
 filled from the code table, so the check reads registers only. A read of the
 table is made only while the queue has room for it and for the read still
 returning, and the table stays free for APB accesses while a chased pass stalls.
-The two slots of a split column share one column, and the second always follows
-the first in the next cycle.
+The queue refills at one slot a cycle after a stall. The slots of a split
+column share one column and the count never falls during a chase, so the later
+slots follow the first in consecutive cycles (a_column_back_to_back).
 
 When the loader write and the decoder read meet on the channel RAM of one
 context, qld_ctxmem gives the read the port and the loader holds its beat for a
-cycle. Every column of a chased load takes one write cycle and one read cycle of
-that port, so a chase that keeps up with its load issues at most one slot every
-two cycles. A chase therefore ends no earlier than a pass started after the
+cycle. Every column of a chased load takes one write cycle of that port and one
+read cycle for each of its slots, so a chase that keeps up with its load issues
+at most one column every two cycles. A chase therefore ends no earlier than a pass started after the
 load, and its gain is the pipeline slot it claims at the boundary.
 
 6.3 Giving Up
 -------------
 
-A chased pass that has sent CHASE_LIMIT (32) bubbles in a row is given up. In
-place of the next bubble, qld_seq issues a closing slot with no valid lane, block
-column 0 and pass_last set, drops the table reads still returning and reports
-abandon_valid_o with the slot. The units behind see an ordinary pass end, and the
-state the partial pass wrote does no harm, as Table 6 shows.
+A chased pass that has sent CHASE_LIMIT (32) bubbles in total is given up. The
+count starts at zero with each pass and is not cleared by an issued slot, so a
+load that is slow or interleaved with other loads costs the pipeline at most 32
+idle cycles. Hold bubbles at the start of the pass (section 2.2) are not
+counted. In place of the next bubble, qld_seq issues a closing slot with no
+valid lane, block column 0, col_first, col_last and pass_last set, drops the
+table reads still returning and reports abandon_valid_o with the slot. The units behind see an ordinary pass end, and the
+state the partial pass wrote does no harm, as Table 7 shows.
 
-.. table:: Table 6. State written by a pass that is given up
+.. table:: Table 7. State written by a pass that is given up
 
    ======================  =================================================================
    State                   Why no later pass uses it
@@ -365,8 +434,15 @@ state the partial pass wrote does no harm, as Table 6 shows.
    ======================  =================================================================
 
 The slots the pass issued, the closing slot included, are charged to its queue.
-More than 12 cycles have passed since the last real slot when the closing slot
-issues, so no other slot of the pass is still in the pipeline.
+The closing slot can follow a real slot of the pass directly. It moves behind
+them through the same stages, so every unit sees the pass end after the last
+of them, and a bubble is never sent inside a column, so the closing slot never
+cuts a split column short.
+
+Because a chase that keeps pace with its load sends about one bubble a column
+(section 6.2), a chase of the default code that starts with only a few columns
+written reaches the limit after about 32 further columns and is given up. The
+latency job then runs pass 0 again at a later pass boundary.
 
 6.4 Context State
 -----------------
