@@ -68,7 +68,7 @@ package qld_pkg;
 
   localparam logic [QUANTUM_W-1:0] QUANTUM_RESET = 16'd64;
 
-  // A chased pass that issues this many bubbles in a row is abandoned
+  // A chased pass that issues this many bubbles in total is abandoned
   localparam int unsigned CHASE_LIMIT = 32;
 
   // ---------------------------------------------------------------------------
