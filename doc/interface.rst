@@ -90,21 +90,30 @@ a sense mode, an LLR table and an iteration cap. Its layout is given in Table 3.
    queue      3:0     Queue, below NUM_QUEUES
    job        19:4    Job identifier, returned in every output beat
    code       20      Code slot
-   sense      23:21   0 HARD, 1 SOFT1, 2 SOFT2, 3 SOFT3, other values invalid
+   sense      23:21   0 HARD, 1 SOFT1, 2 SOFT2, 3 SOFT3, values above 3 fail the check
    llr_tbl    26:24   LLR table
    iter_cap   34:27   Last pass index that may run
    =========  ======  ===================================================
 
 A descriptor is accepted on a cycle where desc_valid_i and desc_ready_o are
 both high. desc_ready_o is low only while the queue named by the presented
-descriptor is full or the block is in reset, so a full queue never blocks
-another queue once the source presents a different descriptor. desc_full_o
-shows which queues hold eight descriptors. A source should present only
-descriptors whose queue bit is clear.
+descriptor is full or rst_ni is low, so a full queue never blocks another queue
+once the source presents a different descriptor. desc_full_o shows which queues
+hold eight descriptors. A source should present only descriptors whose queue
+bit is clear.
 
 Each queue holds eight descriptors. On acceptance a descriptor gets the next
 sequence number of its queue, counting from zero after reset and wrapping at
 256. Status records of one queue leave in sequence order.
+
+Every descriptor is checked when it is accepted, against the register values of
+that cycle. A descriptor fails the check when its queue is disabled, its code
+slot is disabled or its sense field is above 3. It then keeps its place and
+sequence number, sets ERR_STATUS.DESC and completes ABORTED with reason 1 (DESC)
+when it reaches the head of its queue, with no sense request and no decode. A
+descriptor naming a queue at or above NUM_QUEUES is accepted and dropped with no
+status record, and sets ERR_STATUS.QUEUE. Registers, aborts and descriptors that
+meet in one cycle are covered in section 7.5.
 
 3.2 Job Life
 ------------
@@ -296,11 +305,17 @@ the hard decisions of its final pass.
 7.1 Access
 ----------
 
-Registers are 32 bits wide at word addresses. pstrb_i must be all ones for a
-write. An access to an address not listed in Table 9, or a write that breaks a
-rule of this section, completes with pslverr_o high and changes nothing.
-Register accesses complete without wait states, and code-table reads take one
-or more wait states.
+Registers are 32 bits wide at word addresses and are listed in Table 9. An
+access other than a code-table read is decoded in the cycle before pready_o is
+high for it, which is the setup phase of a transfer with no wait states. A read
+returns the value held in the decode cycle. A write takes effect at the end of
+the decode cycle, so the new value holds from the cycle in which pready_o is
+high. Bits not listed in Table 9 are ignored on write and read as 0.
+
+Register accesses complete without wait states. A code-table read waits for the
+code-table RAM. A write of word 4 of a code-table slot is stored after the
+access completes, and a code-table read or word 4 write that follows it waits
+until it has been stored. No other access waits for it.
 
 .. table:: Table 9. Register map
 
@@ -310,20 +325,25 @@ or more wait states.
    0x0000                           ID              RO      0x514C_4401
    0x0004                           BUILD           RO      Build parameters (Table 10)
    0x0008                           CTX_BUSY        RO      Bit x set while context x is not free
+   0x0010                           ERR_STATUS      RW1C    [4:0] error events (Table 15), reset 0
+   0x0014                           IRQ_ENABLE      RW      [4:0] interrupt enable per ERR_STATUS bit, reset 0
+   0x0018                           STRAY_COUNT     RO      Sense beats dropped as stray or stale, wraps, reset 0
    0x0020                           QUANTUM         RW      [15:0] slots credited per weight unit and round (reset 64)
    0x0024                           BUCKET_RATE     RW      [15:0] token refill in 1/256 slot per cycle (reset 0)
    0x0028                           BUCKET_DEPTH    RW      [15:0] token bucket depth in slots (reset 0)
    0x002C                           BUCKET_LEVEL    RO      [15:0] whole tokens in the bucket
    0x0030                           STALL_PASSES    RW      [7:0] stall limit in passes, 0 disables (reset 0)
    0x0034                           LOAD_TIMEOUT    RW      [19:0] cycles without a beat while loading (reset 65,536)
+   0x0040                           ABORT           WO      [3:0] queue to abort (section 7.4), reads 0
+   0x0044                           ABORT_STATUS    RO      Bit q set while an abort of queue q is in progress
    0x0100 + 4q                      QUEUE_CFG       RW      Queue q configuration (Table 11)
    0x0140 + 4q                      QUEUE_LEVEL     RO      [3:0] descriptors waiting in queue q
    0x0200 + 4t                      LLR_TABLE       RW      Entry e of table t in bits 4e+3:4e
-   0x0300 + 32k                     CODE_CTRL       RW      [0] enable, [1] full output, of code slot k
+   0x0300 + 32k                     CODE_CTRL       RW      [0] enable, [1] full output, [8] in use (RO), of code slot k
    0x0304 + 32k                     CODE_GEOM       RW      [4:0] rows, [15:8] cols, [23:16] data_cols
-   0x0308 + 32k                     CODE_SLOTS      RW      [8:0] number of issue slots (1 to 256)
+   0x0308 + 32k                     CODE_SLOTS      RW      [8:0] issue slots (1 to 296), [18:16] hold H (0 to 4)
    0x030C + 32k                     CODE_ARITH      RW      [4:0] offset O, [12:8] v2c limit L
-   0x0800                           PERF_CTRL       RW      [0] snapshot, [1] clear (Table 13), reads 0
+   0x0800                           PERF_CTRL       RW      [0] snapshot, [1] clear (Table 14), reads 0
    0x0804                           PERF_CYCLES     RO      Cycles
    0x0808                           PERF_ISSUE      RO      Cycles that issued a slot
    0x080C                           PERF_OCC1       RO      Cycles with exactly one context occupied
@@ -334,12 +354,14 @@ or more wait states.
    0x0820                           PERF_FORFEIT    RO      Credit forfeited by all queues, in slots
    0x0840 + 4q                      PERF_CHARGED    RO      Slots charged to queue q
    0x0880 + 4q                      QUEUE_DEFICIT   RO      Deficit of queue q in slots, signed
-   0x4000 + 0x2000k + 32s + 4w      CODE_TABLE      RW      Word w (0 to 4) of slot s of code slot k
+   0x4000 + 0x4000k + 32s + 4w      CODE_TABLE      RW      Word w (0 to 4) of slot s (0 to 295) of code slot k
    ===============================  ==============  ======  ============================================================
 
 Queue registers (QUEUE_CFG, QUEUE_LEVEL, PERF_CHARGED and QUEUE_DEFICIT)
-exist for q below NUM_QUEUES. Bits of the offset and limit
-fields above MSG_W - 2 are ignored on write and read as 0.
+exist for q below NUM_QUEUES. Code slot k is 0 or 1. Bits of the offset and
+limit fields above MSG_W - 2 are ignored on write and read as 0.
+
+The BUILD register is laid out as in Table 10.
 
 .. table:: Table 10. BUILD register
 
@@ -353,6 +375,8 @@ fields above MSG_W - 2 are ignored on write and read as 0.
    26:22    MAX_ROWS
    =======  ==========
 
+Each queue is configured by the QUEUE_CFG fields of Table 11.
+
 .. table:: Table 11. QUEUE_CFG register
 
    =======  ===========  ========  ==============================================
@@ -364,52 +388,87 @@ fields above MSG_W - 2 are ignored on write and read as 0.
    =======  ===========  ========  ==============================================
 
 Every LLR table resets to entries 0 to 3 equal to 1 and entries 4 to 7 equal to
--1. A write whose entries break the sign rule of section 4.3 gets PSLVERR. A
-write to CODE_GEOM, CODE_SLOTS, CODE_ARITH or CODE_TABLE of an enabled code slot
-gets PSLVERR, so a code is changed only while its slot is disabled.
+-1. Code-slot registers reset to 0, so both code slots start disabled.
+
+A code slot is in use while a descriptor naming it waits in any queue, or while
+a job that named it holds a context or has a status record still to send.
+CODE_CTRL bit 8 shows it. The descriptor count behind the bit changes in the
+cycle after a descriptor is accepted or leaves its queue.
+
+An access listed in Table 12 completes with pslverr_o high and changes nothing.
+A read that gets PSLVERR returns 0. The in-use and enable conditions are
+evaluated in the decode cycle, and a descriptor accepted in the decode cycle
+counts as waiting.
+
+.. table:: Table 12. Accesses answered with PSLVERR
+
+   ==============================================  ================================================================
+   Access                                          Condition
+   ==============================================  ================================================================
+   Read or write                                   Address not in Table 9, a queue register of a queue at or above
+                                                   NUM_QUEUES, a CODE_TABLE slot above 295 or word above 4, or an
+                                                   address with bits 1:0 not zero
+   Write                                           pstrb_i not all ones
+   Write of ID, BUILD, CTX_BUSY, STRAY_COUNT,      Always
+   BUCKET_LEVEL, ABORT_STATUS, QUEUE_LEVEL,
+   PERF_CYCLES to PERF_FORFEIT, PERF_CHARGED,
+   QUEUE_DEFICIT
+   Write of LLR_TABLE                              An entry with index 4 or above is not negative, or an entry below
+                                                   4 is negative (section 4.3)
+   Write of QUEUE_CFG                              Weight 0
+   Write of ABORT                                  Queue at or above NUM_QUEUES
+   Write of CODE_SLOTS                             Slots 0 or above 296, or hold above 4
+   Write of CODE_GEOM, CODE_SLOTS, CODE_ARITH or   The code slot is enabled or in use
+   CODE_TABLE (any word)
+   Write of CODE_CTRL                              The code slot is in use, and the write clears enable or changes
+                                                   full output
+   ==============================================  ================================================================
 
 7.2 Code Tables
 ---------------
 
 A code table is a list of issue slots that firmware compiles from the code and
-writes with the block disabled for that code slot. Words 0 to 3 of a slot are
-the lane entries of lanes 0 to 3 in the layout of Table 12, and word 4 holds the
-block column in bits 7:0 and the split flag in bit 8. Writes of words 0 to 3 go
-to a staging register, and a write of word 4 stores the staged lanes and the
-header together as slot s. Reads return the stored slot.
+writes while the code slot is disabled and not in use. Words 0 to 3 of a slot
+are the lane entries of lanes 0 to 3 in the layout of Table 13. Word 4 is the
+slot header, which holds the block column in bits 7:0, col_first in bit 8 (first
+slot of its column) and col_last in bit 9 (last slot of its column). A one-slot
+column sets both. Writes of words 0 to 3 go to one staging register shared by
+every slot address, and a write of word 4 stores the staged lanes and the header
+together as slot s of code slot k. Reads return the stored slot.
 
-.. table:: Table 12. Lane entry (lane_entry_t)
+.. table:: Table 13. Lane entry (lane_entry_t)
 
    =========  ======  ===================================================
    Field      Bits    Meaning
    =========  ======  ===================================================
    row        4:0     Block row
    shift      12:5    Circulant shift
-   pos        18:13   Position of the edge in its row
-   saddr      26:19   Sign address
-   row_last   27      Last edge of the row
-   valid      28      Lane carries a circulant
+   pos        20:13   Position of the edge in its row (0 to 159)
+   saddr      28:21   Sign address
+   row_last   29      Last edge of the row
+   valid      30      Lane carries a circulant
    =========  ======  ===================================================
 
-Firmware compiles a code as follows.
+Bit 31 of a lane entry is ignored on write and reads as 0. Firmware compiles a
+code as follows.
 
-1. Slots follow the block columns in order. The lane of a circulant in block
-   row r is r mod 4. A column with at most one circulant in every lane takes
-   one slot. A column with two circulants in some lane takes two consecutive
-   slots, the first with the split flag set, and the first circulant of each
-   lane (by row) goes to the first slot. A column with three circulants in one
-   lane cannot be stored, and a column with none takes one slot with no valid
-   lane.
-2. The pos field numbers the circulants of each block row in slot order from 0,
-   and row_last marks the highest.
+1. Slots follow the block columns in order. A column with w circulants takes
+   ceil(w / 4) consecutive slots, and a column with none takes one slot with no
+   valid lane. Any lane may carry any block row, in any order, and the
+   circulants of one slot lie in different block rows. Partly used slots are
+   filled from the least loaded lanes, so no lane holds more than 176
+   circulants of a code.
+2. The pos field numbers the edges of each block row in slot order from 0, and
+   row_last marks the highest.
 3. Sign addresses are given per lane, walking the slots in order. The entry in
    slot s goes to bank 1 - b when the same lane has an entry of bank b in slot
-   s - 9, and otherwise to the bank that holds fewer entries of the lane so far
-   (bank 0 on a tie). Its address is 2n + bank, where n counts the earlier
-   entries of the lane in that bank. A bank holds at most 88 entries.
-4. CODE_GEOM takes R, C and C - R, and CODE_SLOTS the number of slots.
+   s - (9 + H), and otherwise to the bank that holds fewer entries of the lane
+   so far (bank 0 on a tie). Its address is 2n + bank, where n counts the
+   earlier entries of the lane in that bank. A bank holds at most 88 entries.
+4. CODE_GEOM takes R, C and C - R. CODE_SLOTS takes the number of slots and the
+   hold H, which is one less than the most slots any column of the code takes.
 
-The distance of 9 slots in step 3 is the distance between the read and the
+The distance of 9 + H slots in step 3 is the distance between the read and the
 write of a sign word, and keeping the two in different banks lets each bank be
 a one-port RAM.
 
@@ -422,10 +481,9 @@ another belong to the same cycle. A context is occupied from the cycle in which
 the first slot of its first pass issues to the decision of its final pass. A
 chased pass 0 therefore counts as occupied while its load completes, and a
 context that is loading with no pass started, or done and waiting for output,
-is not occupied. The control bits are given in
-Table 13.
+is not occupied. The control bits are given in Table 14.
 
-.. table:: Table 13. PERF_CTRL register
+.. table:: Table 14. PERF_CTRL register
 
    =====  ========  ==============================================================
    Bit    Field     Effect of writing 1
@@ -436,6 +494,112 @@ Table 13.
                     counters (PERF_GRANTED, PERF_FORFEIT, PERF_CHARGED) and the
                     deficits are kept, so credit stays conserved
    =====  ========  ==============================================================
+
+7.4 Errors, Interrupt and Abort
+-------------------------------
+
+ERR_STATUS records the error events of Table 15. An event sets its bit in the
+cycle after it occurs, and writing 1 to a bit clears it. An event in the decode
+cycle of the clearing write, or later, leaves its bit set. irq_o is a register
+that is high exactly while ERR_STATUS AND IRQ_ENABLE is not zero, so it rises
+in the cycle in which the enabled bit first reads as set.
+
+.. table:: Table 15. ERR_STATUS register
+
+   =====  ========  ==============================================================
+   Bit    Name      Set when
+   =====  ========  ==============================================================
+   0      STRAY     A sense beat is dropped as stray or stale (also counted in
+                    STRAY_COUNT)
+   1      INPUT     A load ends with reason INPUT
+   2      TIMEOUT   A load ends with reason TIMEOUT
+   3      DESC      A descriptor that fails a check of section 3.1 is accepted
+   4      QUEUE     A descriptor naming a queue at or above NUM_QUEUES is
+                    accepted and dropped
+   =====  ========  ==============================================================
+
+A write of q to ABORT aborts queue q. It takes effect in the cycle in which
+pready_o is high for the write, called the abort cycle below. Every descriptor
+of queue q still waiting in the queue in the abort cycle completes ABORTED with
+reason 4 when it reaches the head, in sequence order, with no sense request and
+no decode. This includes descriptors that failed a check at acceptance. A job
+of queue q that holds a context in the abort cycle, including one admitted in
+that cycle, ends as follows.
+
+* A pass in progress finishes first, and the job then ends ABORTED with
+  reason 4.
+* A decoding job that is not in the pipeline ends ABORTED with reason 4 at
+  once.
+* A loading job first absorbs the remaining beats of its sense request, or
+  waits for its load timeout, and then ends ABORTED with reason 4.
+* A job whose output has started finishes normally with its own result.
+* A finished job whose output has not started sends the status beat alone, as
+  ABORTED with reason 4.
+
+Descriptors accepted in the abort cycle or later are not affected. Contexts of
+other queues are not affected. ABORT_STATUS bit q is set from the cycle after
+the abort cycle until the status beats of every job of queue q accepted before
+the abort cycle have been sent, and it reads 0 from the cycle after the last of
+those beats is transferred. A bit whose queue had no such job reads 0. A second
+abort of the same queue while its bit is set extends the wait to the jobs
+accepted before the second abort cycle.
+
+7.5 Concurrent Requests
+-----------------------
+
+The APB port handles one access at a time, so two register accesses never meet.
+Table 16 gives the outcome where a register access, a descriptor and the work
+of the block meet on one queue, code slot, register or counter. Cycles are named
+as in section 7.1 (decode cycle) and section 7.4 (abort cycle).
+
+.. table:: Table 16. Concurrent requests
+
+   ====================================================  ===================================================================
+   Requests                                              Outcome
+   ====================================================  ===================================================================
+   Descriptor accepted and the head of the same queue    Both happen and the level is unchanged. A full queue accepts no
+   admitted in one cycle                                 descriptor in that cycle, because desc_ready_o follows the level
+                                                         before the admission
+   Descriptor accepted before the abort cycle of its     It completes ABORTED with reason 4, and ABORT_STATUS waits for it
+   queue (the decode cycle included)
+   Descriptor accepted in the abort cycle of its queue   It is not aborted, and ABORT_STATUS does not wait for it
+   Head admitted in the abort cycle of its queue         The job is admitted and then ended as a job holding a context
+                                                         (section 7.4)
+   Status beat of queue q sent in the abort cycle of q   The job counts as having sent its record before the abort
+   ABORT of a queue while its bit of ABORT_STATUS is     Allowed. Descriptors waiting in the new abort cycle are marked,
+   set                                                   and the bit stays set for the jobs accepted before it
+   Descriptor accepted in the decode cycle of a          Checked against the old value of enable
+   QUEUE_CFG or CODE_CTRL write
+   Descriptor accepted in the cycle in which pready_o    Checked against the new value of enable
+   is high for a QUEUE_CFG or CODE_CTRL write
+   Descriptor naming code slot k accepted in the         The write gets PSLVERR, because the descriptor counts as waiting.
+   decode cycle of a write that is refused while k is    The descriptor itself is accepted (and fails its check if k is
+   in use                                                disabled)
+   Last waiting descriptor of code slot k admitted in    The slot is still in use for that write, because the count changes
+   the decode cycle of a write to code slot k            a cycle later and the job then holds a context
+   QUEUE_CFG write and an admission from that queue      Order is free. An admission decided before the cycle in which
+                                                         pready_o is high may use the old value
+   LLR_TABLE write and an admission that uses that       Order is free. The job receives either the whole old table or the
+   table                                                 whole new one
+   QUEUE_CFG weight or QUANTUM write and a round of      Order is free. The credit reaches the deficits within
+   credit                                                NUM_QUEUES + 2 cycles of the write
+   STALL_PASSES or LOAD_TIMEOUT write and a decision or  Order is free for a decision or timeout in the cycle in which
+   timeout of a job in progress                          pready_o is high. Later ones use the new value
+   PERF_CTRL snapshot or clear and an issued or charged  Order is free. Every snapshot belongs to one cycle and satisfies
+   slot                                                  the credit identity. Clear never changes a charged count
+   BUCKET_DEPTH write and a latency-class slot debit     Order is free. The bucket is filled to the new depth and later
+                                                         debits apply to the new level
+   ERR_STATUS clear and an event of the same bit         The bit stays set when the event falls in the decode cycle or later
+   IRQ_ENABLE write and an event                         irq_o follows ERR_STATUS AND IRQ_ENABLE from the cycle after the
+                                                         later of the two
+   STRAY_COUNT read and a dropped beat                   The read returns the count in the decode cycle
+   ABORT_STATUS read and the last status beat of the     The read returns the value in the decode cycle
+   abort
+   Code-table read and slot fetches of the sequencer     The read waits for the RAM. Decoding is not delayed
+   Code-table write and another code slot decoding       Independent. Writes reach only the disabled code slot they name
+   Descriptor for a full queue and any other request     Not accepted. desc_ready_o is low while it is presented, and it
+                                                         rises in the cycle after the head of that queue is admitted
+   ====================================================  ===================================================================
 
 8. Scheduling
 =============
@@ -486,6 +650,9 @@ pipeline.
 
 While rst_ni is low every job, count, queue and context is lost without a
 status record, desc_ready_o, s_axis_tready_o and pready_o are low and no
-valid output is high. Registers return to their reset values, and code tables
-keep no guaranteed contents, so firmware rewrites them after a reset. The first
-cycle after rst_ni rises may carry an APB access, a descriptor or a sense beat.
+valid output is high. An APB transfer under way when rst_ni falls gets no
+response and must be started again. Registers return to the reset values of
+section 7, so ERR_STATUS, STRAY_COUNT, ABORT_STATUS and irq_o are 0, every queue
+is empty and every sequence number restarts at 0. Code tables keep no
+guaranteed contents, so firmware rewrites them after a reset. The first cycle
+after rst_ni rises may carry an APB access, a descriptor or a sense beat.
