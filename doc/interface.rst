@@ -314,8 +314,8 @@ high. Bits not listed in Table 9 are ignored on write and read as 0.
 
 Register accesses complete without wait states. A code-table read waits for the
 code-table RAM. A write of word 4 of a code-table slot is stored after the
-access completes, and a code-table read or word 4 write that follows it waits
-until it has been stored. No other access waits for it.
+access completes, and a code-table read, word 4 write or CODE_CTRL write that
+follows it waits until it has been stored. No other access waits for it.
 
 .. table:: Table 9. Register map
 
@@ -420,8 +420,8 @@ counts as waiting.
    Write of CODE_SLOTS                             Slots 0 or above 296, or hold above 4
    Write of CODE_GEOM, CODE_SLOTS, CODE_ARITH or   The code slot is enabled or in use
    CODE_TABLE (any word)
-   Write of CODE_CTRL                              The code slot is in use, and the write clears enable or changes
-                                                   full output
+   Write of CODE_CTRL                              The code slot is in use, and the write clears an enable that is
+                                                   set or changes full output
    ==============================================  ================================================================
 
 7.2 Code Tables

@@ -2,6 +2,7 @@
 rtl/qld_pkg.sv
 rtl/qld_ram_sp.sv
 rtl/qld_rotator.sv
+rtl/qld_queues.sv
 rtl/qld_intake.sv
 rtl/qld_share.sv
 rtl/qld_sched.sv

@@ -1,5 +1,5 @@
 // =============================================================================
-// qld_intake.sv : register file, descriptor queues and tables
+// qld_intake.sv : APB register file, error status and queue abort
 // =============================================================================
 
 `include "qld_assert.svh"
@@ -35,15 +35,21 @@ module qld_intake
     output logic  [NUM_QUEUES-1:0] desc_full_o,
 
     // Queue heads
-    output logic  [NUM_QUEUES-1:0]            head_valid_o,
-    output desc_t [NUM_QUEUES-1:0]            head_desc_o,
-    output logic  [NUM_QUEUES-1:0][SEQ_W-1:0] head_seq_o,
-    input  logic  [NUM_QUEUES-1:0]            head_pop_i,
+    output logic    [NUM_QUEUES-1:0]            head_valid_o,
+    output desc_t   [NUM_QUEUES-1:0]            head_desc_o,
+    output logic    [NUM_QUEUES-1:0][SEQ_W-1:0] head_seq_o,
+    output reason_e [NUM_QUEUES-1:0]            head_reason_o,
+    input  logic    [NUM_QUEUES-1:0]            head_pop_i,
+
+    // Queue abort
+    output logic               abort_valid_o,
+    output logic [QUEUE_W-1:0] abort_queue_o,
 
     // Configuration
     output queue_cfg_t [NUM_QUEUES-1:0]                             queue_cfg_o,
     output code_cfg_t  [CODE_SLOTS-1:0]                             code_cfg_o,
     output logic       [LLR_TABLES-1:0][LLR_ENTRIES-1:0][LLR_W-1:0] llr_tables_o,
+    input  logic       [CODE_SLOTS-1:0]                             code_busy_i,
 
     // Context table
     input ctx_info_t [NUM_CTX-1:0] ctx_info_i,
@@ -67,14 +73,20 @@ module qld_intake
     input  logic       [NUM_QUEUES-1:0][DEFICIT_W-1:0] deficit_i,
     input  logic       [   TOKEN_W-1:0]                tokens_i,
 
+    // Error events and records sent
+    input logic                  stray_i,
+    input logic                  load_end_valid_i,
+    input reason_e               load_end_reason_i,
+    input logic                  record_valid_i,
+    input logic    [QUEUE_W-1:0] record_queue_i,
+
     output logic irq_o
 );
 
   // ---------------------------------------------------------------------------
   // Constants
   // ---------------------------------------------------------------------------
-  localparam int unsigned PTR_W = $clog2(QUEUE_DEPTH);
-  localparam int unsigned LEVEL_W = PTR_W + 1;
+  localparam int unsigned LEVEL_W = $clog2(QUEUE_DEPTH) + 1;
   localparam int unsigned LANE_W = $bits(lane_entry_t);
   localparam int unsigned ARITH_USE = MSG_W - 1;
   localparam int unsigned TABLE_WORDS = LANES + 1;
@@ -91,17 +103,44 @@ module qld_intake
 
   localparam logic [QUEUE_W:0] QUEUE_LIMIT = (QUEUE_W + 1)'(NUM_QUEUES);
   localparam logic [ARITH_W-1:0] ARITH_MASK = ARITH_W'((1 << ARITH_USE) - 1);
-  localparam logic [7:0] WEIGHT_RESET = 8'd1;
+  localparam logic [WEIGHT_W-1:0] WEIGHT_RESET = 8'd1;
+  localparam logic [TIMEOUT_W-1:0] TIMEOUT_RESET = 20'd65536;
+  localparam logic [NSLOT_W-1:0] SLOTS_LIMIT = NSLOT_W'(MAX_SLOTS);
+  localparam logic [HOLD_W-1:0] HOLD_LIMIT = HOLD_W'(MAX_HOLD);
+
+  // ERR_STATUS bits
+  localparam int unsigned ERR_W = 5;
+  localparam int unsigned ERR_STRAY = 0;
+  localparam int unsigned ERR_INPUT = 1;
+  localparam int unsigned ERR_TIMEOUT = 2;
+  localparam int unsigned ERR_DESC = 3;
+  localparam int unsigned ERR_QUEUE = 4;
+
+  // Field positions
+  localparam int unsigned WEIGHT_LSB = 8;
+  localparam int unsigned FULL_OUT_BIT = 1;
+  localparam int unsigned IN_USE_BIT = 8;
+  localparam int unsigned COLS_LSB = 8;
+  localparam int unsigned DATA_COLS_LSB = 16;
+  localparam int unsigned HOLD_LSB = 16;
+  localparam int unsigned LIMIT_LSB = 8;
 
   typedef enum logic [4:0] {
     REG_NONE,
     REG_ID,
     REG_BUILD,
     REG_CTX_BUSY,
+    REG_ERR_STATUS,
+    REG_IRQ_ENABLE,
+    REG_STRAY_COUNT,
     REG_QUANTUM,
     REG_BUCKET_RATE,
     REG_BUCKET_DEPTH,
     REG_BUCKET_LEVEL,
+    REG_STALL_PASSES,
+    REG_LOAD_TIMEOUT,
+    REG_ABORT,
+    REG_ABORT_STATUS,
     REG_PERF_CTRL,
     REG_PERF_COUNT,
     REG_PERF_CHARGED,
@@ -134,33 +173,43 @@ module qld_intake
   logic               reg_code;
   logic [ SLOT_W-1:0] reg_slot;
   logic [        2:0] reg_word;
+  logic               table_area;
 
-  assign reg_queue = paddr_i[2+:QUEUE_W];
-  assign reg_table = paddr_i[2+:TBL_W];
-  assign reg_word  = paddr_i[4:2];
-  assign reg_slot  = paddr_i[5+:SLOT_W];
-  assign reg_code  = (paddr_i[15:14] == 2'b01) ? paddr_i[13] : paddr_i[5];
+  assign table_area = (paddr_i[15:14] == 2'b01) || (paddr_i[15:14] == 2'b10);
+  assign reg_queue  = paddr_i[2+:QUEUE_W];
+  assign reg_table  = paddr_i[2+:TBL_W];
+  assign reg_word   = paddr_i[4:2];
+  assign reg_slot   = paddr_i[5+:SLOT_W];
+  assign reg_code   = table_area ? paddr_i[15] : paddr_i[5];
 
   always_comb begin
     reg_sel = REG_NONE;
     if (paddr_i[1:0] == 2'b00) begin
-      if (paddr_i[15:14] == 2'b01) begin
-        if (32'(reg_word) < TABLE_WORDS) begin
+      if (table_area) begin
+        if (32'(reg_slot) < MAX_SLOTS && 32'(reg_word) < TABLE_WORDS) begin
           reg_sel = REG_CODE_TABLE;
         end
-      end else if (paddr_i[15:4] == 12'h000) begin
-        unique case (paddr_i[3:2])
-          2'd0:    reg_sel = REG_ID;
-          2'd1:    reg_sel = REG_BUILD;
-          2'd2:    reg_sel = REG_CTX_BUSY;
+      end else if (paddr_i[15:6] == 10'h000) begin
+        unique case (paddr_i[5:2])
+          4'd0:    reg_sel = REG_ID;
+          4'd1:    reg_sel = REG_BUILD;
+          4'd2:    reg_sel = REG_CTX_BUSY;
+          4'd4:    reg_sel = REG_ERR_STATUS;
+          4'd5:    reg_sel = REG_IRQ_ENABLE;
+          4'd6:    reg_sel = REG_STRAY_COUNT;
+          4'd8:    reg_sel = REG_QUANTUM;
+          4'd9:    reg_sel = REG_BUCKET_RATE;
+          4'd10:   reg_sel = REG_BUCKET_DEPTH;
+          4'd11:   reg_sel = REG_BUCKET_LEVEL;
+          4'd12:   reg_sel = REG_STALL_PASSES;
+          4'd13:   reg_sel = REG_LOAD_TIMEOUT;
           default: reg_sel = REG_NONE;
         endcase
-      end else if (paddr_i[15:4] == 12'h002) begin
-        unique case (paddr_i[3:2])
-          2'd0:    reg_sel = REG_QUANTUM;
-          2'd1:    reg_sel = REG_BUCKET_RATE;
-          2'd2:    reg_sel = REG_BUCKET_DEPTH;
-          default: reg_sel = REG_BUCKET_LEVEL;
+      end else if (paddr_i[15:6] == 10'h001) begin
+        unique case (paddr_i[5:2])
+          4'd0:    reg_sel = REG_ABORT;
+          4'd1:    reg_sel = REG_ABORT_STATUS;
+          default: reg_sel = REG_NONE;
         endcase
       end else if (paddr_i[15:6] == 10'h020) begin
         if (reg_queue == '0) begin
@@ -206,36 +255,79 @@ module qld_intake
   logic        [LLR_TABLES-1:0][ APB_DW-1:0] llr_q;
   lane_entry_t [     LANES-1:0]              stage_q;
   sched_cfg_t                                sched_cfg_q;
-  logic        [NUM_QUEUES-1:0][LEVEL_W-1:0] level_q;
+  logic        [     ERR_W-1:0]              err_q;
+  logic        [     ERR_W-1:0]              irq_enable_q;
+  logic        [    APB_DW-1:0]              stray_count_q;
+  logic                                      irq_q;
+  logic                                      abort_valid_q;
+  logic        [   QUEUE_W-1:0]              abort_queue_q;
+
+  logic        [NUM_QUEUES-1:0][LEVEL_W-1:0] level;
+  logic        [NUM_QUEUES-1:0]              abort_busy;
+  logic        [CODE_SLOTS-1:0]              code_waiting;
+  logic        [CODE_SLOTS-1:0]              code_in_use;
+  logic        [NUM_QUEUES-1:0]              queue_enable;
+  logic        [CODE_SLOTS-1:0]              code_enable;
+  logic                                      desc_bad;
+  logic                                      desc_dropped;
 
   assign queue_cfg_o = queue_cfg_q;
   assign code_cfg_o  = code_cfg_q;
   assign sched_cfg_o = sched_cfg_q;
+  assign code_in_use = code_waiting | code_busy_i;
 
   for (genvar t = 0; t < LLR_TABLES; t++) begin : g_llr_out
     assign llr_tables_o[t] = llr_q[t];
   end
 
+  for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_queue_enable
+    assign queue_enable[q] = queue_cfg_q[q].enable;
+  end
+
+  for (genvar k = 0; k < CODE_SLOTS; k++) begin : g_code_enable
+    assign code_enable[k] = code_cfg_q[k].enable;
+  end
+
   // ---------------------------------------------------------------------------
   // Access rules
   // ---------------------------------------------------------------------------
-  logic code_enabled;
-  logic write_error;
-  logic access_error;
-  logic llr_sign_ok;
+  code_cfg_t               sel_code_cfg;
+  logic                    sel_in_use;
+  logic                    code_locked;
+  logic                    ctrl_locked;
+  logic                    slots_bad;
+  logic                    llr_sign_ok;
+  logic                    write_error;
+  logic                    access_error;
+  logic      [QUEUE_W-1:0] abort_queue;
+  logic      [NSLOT_W-1:0] write_slots;
+  logic      [ HOLD_W-1:0] write_hold;
 
-  assign code_enabled = code_cfg_q[reg_code].enable;
-  assign llr_sign_ok  = (pwdata_i & LLR_SIGN_MASK) == LLR_SIGN_RULE;
+  assign sel_code_cfg = code_cfg_q[reg_code];
+  assign sel_in_use = code_in_use[reg_code];
+  assign code_locked = sel_code_cfg.enable || sel_in_use;
+  assign ctrl_locked  = sel_in_use && ((sel_code_cfg.enable && !pwdata_i[0])
+                                       || (sel_code_cfg.full_out != pwdata_i[FULL_OUT_BIT]));
+
+  assign write_slots = pwdata_i[NSLOT_W-1:0];
+  assign write_hold = pwdata_i[HOLD_LSB+:HOLD_W];
+  assign slots_bad    = (write_slots == '0) || (write_slots > SLOTS_LIMIT) || (write_hold > HOLD_LIMIT);
+  assign llr_sign_ok = (pwdata_i & LLR_SIGN_MASK) == LLR_SIGN_RULE;
+  assign abort_queue = pwdata_i[QUEUE_W-1:0];
 
   always_comb begin
     write_error = (pstrb_i != 4'hF);
     unique case (reg_sel)
-      REG_ID, REG_BUILD, REG_CTX_BUSY, REG_QUEUE_LEVEL, REG_BUCKET_LEVEL, REG_PERF_COUNT,
-      REG_PERF_CHARGED, REG_QUEUE_DEFICIT:
+      REG_ID, REG_BUILD, REG_CTX_BUSY, REG_STRAY_COUNT, REG_BUCKET_LEVEL, REG_ABORT_STATUS,
+      REG_QUEUE_LEVEL, REG_PERF_COUNT, REG_PERF_CHARGED, REG_QUEUE_DEFICIT:
       write_error = 1'b1;
       REG_LLR_TABLE: if (!llr_sign_ok) write_error = 1'b1;
-      REG_CODE_GEOM, REG_CODE_SLOTS, REG_CODE_ARITH, REG_CODE_TABLE: begin
-        if (code_enabled) write_error = 1'b1;
+      REG_QUEUE_CFG: if (pwdata_i[WEIGHT_LSB+:WEIGHT_W] == '0) write_error = 1'b1;
+      REG_ABORT: if ({1'b0, abort_queue} >= QUEUE_LIMIT) write_error = 1'b1;
+      REG_CODE_CTRL: if (ctrl_locked) write_error = 1'b1;
+      REG_CODE_SLOTS: if (slots_bad || code_locked) write_error = 1'b1;
+      REG_CODE_GEOM, REG_CODE_ARITH, REG_CODE_TABLE: begin
+        if (code_locked) write_error = 1'b1;
       end
       default: ;
     endcase
@@ -252,7 +344,6 @@ module qld_intake
   logic       [ PERF_W-1:0] sel_charged;
   logic       [ PERF_W-1:0] sel_deficit;
   logic       [ PERF_W-1:0] sel_count;
-  code_cfg_t                sel_code_cfg;
 
   always_comb begin
     sel_queue_cfg = '0;
@@ -262,7 +353,7 @@ module qld_intake
     for (int q = 0; q < NUM_QUEUES; q++) begin
       if (reg_queue == QUEUE_W'(q)) begin
         sel_queue_cfg = queue_cfg_q[q];
-        sel_level     = level_q[q];
+        sel_level     = level[q];
         sel_charged   = charged_i[q];
         sel_deficit   = deficit_i[q];
       end
@@ -279,41 +370,49 @@ module qld_intake
     end
   end
 
-  assign sel_code_cfg = code_cfg_q[reg_code];
-
   always_comb begin
     read_value = '0;
     unique case (reg_sel)
       REG_ID:            read_value = ID_VALUE;
       REG_BUILD:         read_value = BUILD_VALUE;
       REG_CTX_BUSY:      read_value[NUM_CTX-1:0] = ctx_busy;
-      REG_QUEUE_CFG: begin
-        read_value[0]    = sel_queue_cfg.enable;
-        read_value[1]    = sel_queue_cfg.latency;
-        read_value[15:8] = sel_queue_cfg.weight;
-      end
-      REG_QUEUE_LEVEL:   read_value[LEVEL_W-1:0] = sel_level;
+      REG_ERR_STATUS:    read_value[ERR_W-1:0] = err_q;
+      REG_IRQ_ENABLE:    read_value[ERR_W-1:0] = irq_enable_q;
+      REG_STRAY_COUNT:   read_value = stray_count_q;
       REG_QUANTUM:       read_value[QUANTUM_W-1:0] = sched_cfg_q.quantum;
       REG_BUCKET_RATE:   read_value[TOKEN_W-1:0] = sched_cfg_q.bucket_rate;
       REG_BUCKET_DEPTH:  read_value[TOKEN_W-1:0] = sched_cfg_q.bucket_depth;
       REG_BUCKET_LEVEL:  read_value[TOKEN_W-1:0] = tokens_i;
+      REG_STALL_PASSES:  read_value[STALL_W-1:0] = sched_cfg_q.stall_passes;
+      REG_LOAD_TIMEOUT:  read_value[TIMEOUT_W-1:0] = sched_cfg_q.load_timeout;
+      REG_ABORT_STATUS:  read_value[NUM_QUEUES-1:0] = abort_busy;
+      REG_QUEUE_CFG: begin
+        read_value[0]                    = sel_queue_cfg.enable;
+        read_value[1]                    = sel_queue_cfg.latency;
+        read_value[WEIGHT_LSB+:WEIGHT_W] = sel_queue_cfg.weight;
+      end
+      REG_QUEUE_LEVEL:   read_value[LEVEL_W-1:0] = sel_level;
       REG_PERF_COUNT:    read_value = sel_count;
       REG_PERF_CHARGED:  read_value = sel_charged;
       REG_QUEUE_DEFICIT: read_value = sel_deficit;
       REG_LLR_TABLE:     read_value = llr_q[reg_table];
       REG_CODE_CTRL: begin
-        read_value[0] = sel_code_cfg.enable;
-        read_value[1] = sel_code_cfg.full_out;
+        read_value[0]            = sel_code_cfg.enable;
+        read_value[FULL_OUT_BIT] = sel_code_cfg.full_out;
+        read_value[IN_USE_BIT]   = sel_in_use;
       end
       REG_CODE_GEOM: begin
-        read_value[ROW_W-1:0] = sel_code_cfg.rows;
-        read_value[15:8]      = sel_code_cfg.cols;
-        read_value[23:16]     = sel_code_cfg.data_cols;
+        read_value[ROW_W-1:0]            = sel_code_cfg.rows;
+        read_value[COLS_LSB+:COL_W]      = sel_code_cfg.cols;
+        read_value[DATA_COLS_LSB+:COL_W] = sel_code_cfg.data_cols;
       end
-      REG_CODE_SLOTS:    read_value[NSLOT_W-1:0] = sel_code_cfg.slots;
+      REG_CODE_SLOTS: begin
+        read_value[NSLOT_W-1:0]      = sel_code_cfg.slots;
+        read_value[HOLD_LSB+:HOLD_W] = sel_code_cfg.hold;
+      end
       REG_CODE_ARITH: begin
-        read_value[ARITH_W-1:0] = sel_code_cfg.offset;
-        read_value[8+:ARITH_W]  = sel_code_cfg.limit;
+        read_value[ARITH_W-1:0]        = sel_code_cfg.offset;
+        read_value[LIMIT_LSB+:ARITH_W] = sel_code_cfg.limit;
       end
       default:           read_value = '0;
     endcase
@@ -324,8 +423,9 @@ module qld_intake
   // ---------------------------------------------------------------------------
   // A transfer is decoded in the first cycle it is seen with psel_i high and
   // answered one cycle later, which is the access phase of a normal transfer.
-  // Word 4 of CODE_TABLE is posted to the sequencer, and the next transfer
-  // waits only if that write has not been granted yet.
+  // Word 4 of CODE_TABLE is posted to the sequencer. Only a later table read,
+  // word 4 write or CODE_CTRL write waits for its grant, so the enable never
+  // changes under a table write.
   logic                     pready_q;
   logic                     pslverr_q;
   logic        [APB_DW-1:0] prdata_q;
@@ -336,21 +436,25 @@ module qld_intake
   slot_entry_t              ctab_wdata_q;
   logic                     read_wait_q;
   logic        [       2:0] read_word_q;
+  logic                     posted_wait;
   logic                     start;
   logic                     reg_write;
   logic                     table_read;
   logic                     table_commit;
   logic                     table_stage;
 
-  assign start        = psel_i && !pready_q && !ctab_req_q && !read_wait_q;
-  assign reg_write    = start && pwrite_i && !access_error;
-  assign table_read   = start && !pwrite_i && !access_error && (reg_sel == REG_CODE_TABLE);
-  assign table_commit = reg_write && (reg_sel == REG_CODE_TABLE) && (reg_word == 3'(LANES));
-  assign table_stage  = reg_write && (reg_sel == REG_CODE_TABLE) && (32'(reg_word) < LANES);
+  assign posted_wait = ctab_req_q && ((reg_sel == REG_CODE_CTRL) || ((reg_sel == REG_CODE_TABLE)
+                                       && (!pwrite_i || reg_word == 3'(LANES))));
 
-  assign pready_o     = pready_q;
-  assign pslverr_o    = pslverr_q;
-  assign prdata_o     = prdata_q;
+  assign start = psel_i && !pready_q && !read_wait_q && !posted_wait;
+  assign reg_write = start && pwrite_i && !access_error;
+  assign table_read = start && !pwrite_i && !access_error && (reg_sel == REG_CODE_TABLE);
+  assign table_commit = reg_write && (reg_sel == REG_CODE_TABLE) && (reg_word == 3'(LANES));
+  assign table_stage = reg_write && (reg_sel == REG_CODE_TABLE) && (32'(reg_word) < LANES);
+
+  assign pready_o = pready_q;
+  assign pslverr_o = pslverr_q;
+  assign prdata_o = prdata_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -380,7 +484,8 @@ module qld_intake
         prdata_q    <= '0;
         if (read_word_q == 3'(LANES)) begin
           prdata_q[COL_W-1:0] <= ctab_rdata_i.col;
-          prdata_q[COL_W]     <= ctab_rdata_i.split_first;
+          prdata_q[COL_W]     <= ctab_rdata_i.col_first;
+          prdata_q[COL_W+1]   <= ctab_rdata_i.col_last;
         end else begin
           prdata_q[LANE_W-1:0] <= ctab_rdata_i.lane[read_word_q[1:0]];
         end
@@ -416,9 +521,10 @@ module qld_intake
       end
 
       if (table_commit) begin
-        ctab_wdata_q.split_first <= pwdata_i[COL_W];
-        ctab_wdata_q.col         <= pwdata_i[COL_W-1:0];
-        ctab_wdata_q.lane        <= stage_q;
+        ctab_wdata_q.col_last  <= pwdata_i[COL_W+1];
+        ctab_wdata_q.col_first <= pwdata_i[COL_W];
+        ctab_wdata_q.col       <= pwdata_i[COL_W-1:0];
+        ctab_wdata_q.lane      <= stage_q;
       end
     end
   end
@@ -446,6 +552,8 @@ module qld_intake
       sched_cfg_q.quantum      <= QUANTUM_RESET;
       sched_cfg_q.bucket_rate  <= '0;
       sched_cfg_q.bucket_depth <= '0;
+      sched_cfg_q.stall_passes <= '0;
+      sched_cfg_q.load_timeout <= TIMEOUT_RESET;
     end else if (reg_write) begin
       unique case (reg_sel)
         REG_QUEUE_CFG: begin
@@ -453,28 +561,33 @@ module qld_intake
             if (reg_queue == QUEUE_W'(q)) begin
               queue_cfg_q[q].enable  <= pwdata_i[0];
               queue_cfg_q[q].latency <= pwdata_i[1];
-              queue_cfg_q[q].weight  <= pwdata_i[15:8];
+              queue_cfg_q[q].weight  <= pwdata_i[WEIGHT_LSB+:WEIGHT_W];
             end
           end
         end
         REG_LLR_TABLE:    llr_q[reg_table] <= pwdata_i;
         REG_CODE_CTRL: begin
           code_cfg_q[reg_code].enable   <= pwdata_i[0];
-          code_cfg_q[reg_code].full_out <= pwdata_i[1];
+          code_cfg_q[reg_code].full_out <= pwdata_i[FULL_OUT_BIT];
         end
         REG_CODE_GEOM: begin
           code_cfg_q[reg_code].rows      <= pwdata_i[ROW_W-1:0];
-          code_cfg_q[reg_code].cols      <= pwdata_i[15:8];
-          code_cfg_q[reg_code].data_cols <= pwdata_i[23:16];
+          code_cfg_q[reg_code].cols      <= pwdata_i[COLS_LSB+:COL_W];
+          code_cfg_q[reg_code].data_cols <= pwdata_i[DATA_COLS_LSB+:COL_W];
         end
-        REG_CODE_SLOTS:   code_cfg_q[reg_code].slots <= pwdata_i[NSLOT_W-1:0];
+        REG_CODE_SLOTS: begin
+          code_cfg_q[reg_code].slots <= write_slots;
+          code_cfg_q[reg_code].hold  <= write_hold;
+        end
+        REG_CODE_ARITH: begin
+          code_cfg_q[reg_code].offset <= pwdata_i[ARITH_W-1:0] & ARITH_MASK;
+          code_cfg_q[reg_code].limit  <= pwdata_i[LIMIT_LSB+:ARITH_W] & ARITH_MASK;
+        end
         REG_QUANTUM:      sched_cfg_q.quantum <= pwdata_i[QUANTUM_W-1:0];
         REG_BUCKET_RATE:  sched_cfg_q.bucket_rate <= pwdata_i[TOKEN_W-1:0];
         REG_BUCKET_DEPTH: sched_cfg_q.bucket_depth <= pwdata_i[TOKEN_W-1:0];
-        REG_CODE_ARITH: begin
-          code_cfg_q[reg_code].offset <= pwdata_i[ARITH_W-1:0] & ARITH_MASK;
-          code_cfg_q[reg_code].limit  <= pwdata_i[8+:ARITH_W] & ARITH_MASK;
-        end
+        REG_STALL_PASSES: sched_cfg_q.stall_passes <= pwdata_i[STALL_W-1:0];
+        REG_LOAD_TIMEOUT: sched_cfg_q.load_timeout <= pwdata_i[TIMEOUT_W-1:0];
         default:          ;
       endcase
     end
@@ -483,73 +596,91 @@ module qld_intake
   // ---------------------------------------------------------------------------
   // Descriptor queues
   // ---------------------------------------------------------------------------
-  desc_t [NUM_QUEUES-1:0][QUEUE_DEPTH-1:0]            fifo_desc_q;
-  logic  [NUM_QUEUES-1:0][QUEUE_DEPTH-1:0][SEQ_W-1:0] fifo_seq_q;
-  logic  [NUM_QUEUES-1:0][      PTR_W-1:0]            wr_ptr_q;
-  logic  [NUM_QUEUES-1:0][      PTR_W-1:0]            rd_ptr_q;
-  logic  [NUM_QUEUES-1:0][      SEQ_W-1:0]            next_seq_q;
-  logic  [NUM_QUEUES-1:0]                             full;
-  logic  [NUM_QUEUES-1:0]                             push;
-  logic                                               desc_in_range;
-  logic                                               desc_queue_full;
+  qld_queues #(
+      .NUM_QUEUES(NUM_QUEUES)
+  ) u_queues (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .desc_valid_i  (desc_valid_i),
+      .desc_ready_o  (desc_ready_o),
+      .desc_i        (desc_i),
+      .desc_full_o   (desc_full_o),
+      .queue_enable_i(queue_enable),
+      .code_enable_i (code_enable),
+      .desc_bad_o    (desc_bad),
+      .desc_dropped_o(desc_dropped),
+      .head_valid_o  (head_valid_o),
+      .head_desc_o   (head_desc_o),
+      .head_seq_o    (head_seq_o),
+      .head_reason_o (head_reason_o),
+      .head_pop_i    (head_pop_i),
+      .abort_valid_i (abort_valid_q),
+      .abort_queue_i (abort_queue_q),
+      .record_valid_i(record_valid_i),
+      .record_queue_i(record_queue_i),
+      .abort_busy_o  (abort_busy),
+      .level_o       (level),
+      .code_waiting_o(code_waiting)
+  );
 
-  for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_full
-    assign full[q] = (level_q[q] == LEVEL_W'(QUEUE_DEPTH));
+  // ---------------------------------------------------------------------------
+  // Queue abort
+  // ---------------------------------------------------------------------------
+  // The abort pulse is registered, so it falls in the cycle in which pready_o
+  // answers the ABORT write. The queues mark their entries in the same cycle.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      abort_valid_q <= 1'b0;
+      abort_queue_q <= '0;
+    end else begin
+      abort_valid_q <= reg_write && (reg_sel == REG_ABORT);
+      if (reg_write && (reg_sel == REG_ABORT)) begin
+        abort_queue_q <= abort_queue;
+      end
+    end
   end
 
-  assign desc_in_range = ({1'b0, desc_i.queue} < QUEUE_LIMIT);
+  assign abort_valid_o = abort_valid_q;
+  assign abort_queue_o = abort_queue_q;
+
+  // ---------------------------------------------------------------------------
+  // Error status and interrupt
+  // ---------------------------------------------------------------------------
+  logic [ERR_W-1:0] err_set;
+  logic [ERR_W-1:0] err_clear;
+  logic [ERR_W-1:0] err_d;
+  logic [ERR_W-1:0] irq_enable_d;
 
   always_comb begin
-    desc_queue_full = 1'b0;
-    for (int q = 0; q < NUM_QUEUES; q++) begin
-      if (desc_i.queue == QUEUE_W'(q)) begin
-        desc_queue_full = full[q];
+    err_set              = '0;
+    err_set[ERR_STRAY]   = stray_i;
+    err_set[ERR_INPUT]   = load_end_valid_i && (load_end_reason_i == REASON_INPUT);
+    err_set[ERR_TIMEOUT] = load_end_valid_i && (load_end_reason_i == REASON_TIMEOUT);
+    err_set[ERR_DESC]    = desc_bad;
+    err_set[ERR_QUEUE]   = desc_dropped;
+  end
+
+  assign err_clear = (reg_write && (reg_sel == REG_ERR_STATUS)) ? pwdata_i[ERR_W-1:0] : '0;
+  assign err_d = (err_q & ~err_clear) | err_set;
+  assign irq_enable_d = (reg_write && (reg_sel == REG_IRQ_ENABLE)) ? pwdata_i[ERR_W-1:0] : irq_enable_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_q         <= '0;
+      irq_enable_q  <= '0;
+      irq_q         <= 1'b0;
+      stray_count_q <= '0;
+    end else begin
+      err_q        <= err_d;
+      irq_enable_q <= irq_enable_d;
+      irq_q        <= |(err_d & irq_enable_d);
+      if (stray_i) begin
+        stray_count_q <= stray_count_q + 1'b1;
       end
     end
   end
 
-  // A descriptor naming a queue that is not built is taken and dropped, so it
-  // cannot block the port. The port is closed only while rst_ni is low.
-  assign desc_ready_o = rst_ni && !desc_queue_full;
-  assign desc_full_o  = full;
-
-  for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_queue
-    assign push[q] = desc_valid_i && desc_ready_o && desc_in_range && (desc_i.queue == QUEUE_W'(q));
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        wr_ptr_q[q]   <= '0;
-        rd_ptr_q[q]   <= '0;
-        level_q[q]    <= '0;
-        next_seq_q[q] <= '0;
-      end else begin
-        if (push[q]) begin
-          wr_ptr_q[q]   <= wr_ptr_q[q] + 1'b1;
-          next_seq_q[q] <= next_seq_q[q] + 1'b1;
-        end
-        if (head_pop_i[q]) begin
-          rd_ptr_q[q] <= rd_ptr_q[q] + 1'b1;
-        end
-        if (push[q] && !head_pop_i[q]) begin
-          level_q[q] <= level_q[q] + 1'b1;
-        end else if (!push[q] && head_pop_i[q]) begin
-          level_q[q] <= level_q[q] - 1'b1;
-        end
-      end
-    end
-
-    // Queue storage is data only and is read only below the level
-    always_ff @(posedge clk_i) begin
-      if (push[q]) begin
-        fifo_desc_q[q][wr_ptr_q[q]] <= desc_i;
-        fifo_seq_q[q][wr_ptr_q[q]]  <= next_seq_q[q];
-      end
-    end
-
-    assign head_valid_o[q] = (level_q[q] != '0);
-    assign head_desc_o[q]  = fifo_desc_q[q][rd_ptr_q[q]];
-    assign head_seq_o[q]   = fifo_seq_q[q][rd_ptr_q[q]];
-  end
+  assign irq_o = irq_q;
 
   // ---------------------------------------------------------------------------
   // Counter control
@@ -570,8 +701,6 @@ module qld_intake
   assign perf_snapshot_o = perf_snapshot_q;
   assign perf_clear_o    = perf_clear_q;
 
-  assign irq_o = 1'b0;
-
   // ---------------------------------------------------------------------------
   // Unused inputs
   // ---------------------------------------------------------------------------
@@ -586,18 +715,21 @@ module qld_intake
   logic ctab_stall;
   assign ctab_stall = ctab_req_o && !ctab_gnt_i;
 
-  `QLD_ASSERT(a_push_not_full, (push & full) == '0)
-  `QLD_ASSERT(a_pop_not_empty, (head_pop_i & ~head_valid_o) == '0)
   `QLD_ASSERT(a_ready_in_access, pready_q |-> psel_i && penable_i)
   `QLD_ASSERT(a_ctab_held, ctab_stall |=> ctab_req_o)
   `QLD_ASSERT(a_ctab_stable, ctab_stall |=> $stable({ctab_write_o, ctab_code_o, ctab_slot_o}))
   `QLD_ASSERT(a_ctab_data_stable, ctab_stall |=> $stable(ctab_wdata_o))
   `QLD_ASSERT(a_rvalid_expected, ctab_rvalid_i |-> read_wait_q)
   `QLD_ASSERT(a_no_write_enabled, ctab_req_o && ctab_write_o |-> !code_cfg_q[ctab_code_o].enable)
+  `QLD_ASSERT(a_abort_one_cycle, abort_valid_o |=> !abort_valid_o)
+  `QLD_ASSERT(a_abort_in_range, abort_valid_o |-> {1'b0, abort_queue_o} < QUEUE_LIMIT)
+  `QLD_ASSERT(a_irq_matches, irq_o == |(err_q & irq_enable_q))
+  `QLD_ASSERT(a_weight_nonzero, queue_cfg_o[0].weight != '0)
   `QLD_ASSERT_KNOWN(a_pready_known, pready_o)
-  `QLD_ASSERT_KNOWN(a_desc_ready_known, desc_ready_o)
-  `QLD_ASSERT_KNOWN(a_head_valid_known, head_valid_o)
+  `QLD_ASSERT_KNOWN(a_irq_known, irq_o)
   `QLD_COVER(c_table_wait, ctab_req_o && !ctab_gnt_i)
-  `QLD_COVER(c_queue_full, |full)
+  `QLD_COVER(c_posted_wait, psel_i && !pready_q && posted_wait)
+  `QLD_COVER(c_in_use_refused, start && pwrite_i && code_locked && (reg_sel == REG_CODE_TABLE))
+  `QLD_COVER(c_clear_with_event, (err_clear & err_set) != '0)
 
 endmodule

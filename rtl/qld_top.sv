@@ -66,6 +66,14 @@ module qld_top
   desc_t        [NUM_QUEUES-1:0]                             head_desc;
   logic         [NUM_QUEUES-1:0][      SEQ_W-1:0]            head_seq;
   logic         [NUM_QUEUES-1:0]                             head_pop;
+  reason_e      [NUM_QUEUES-1:0]                             head_reason;
+  logic                                                      abort_valid;
+  logic         [   QUEUE_W-1:0]                             abort_queue;
+  logic         [CODE_SLOTS-1:0]                             code_busy;
+  logic                                                      stray;
+  logic                                                      load_end_valid;
+  reason_e                                                   load_end_reason;
+  logic                                                      record_valid;
   queue_cfg_t   [NUM_QUEUES-1:0]                             queue_cfg;
   code_cfg_t    [CODE_SLOTS-1:0]                             code_cfg;
   logic         [LLR_TABLES-1:0][LLR_ENTRIES-1:0][LLR_W-1:0] llr_tables;
@@ -169,47 +177,66 @@ module qld_top
       .NUM_QUEUES(NUM_QUEUES),
       .MAX_ROWS  (MAX_ROWS)
   ) u_intake (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .psel_i         (psel_i),
-      .penable_i      (penable_i),
-      .pwrite_i       (pwrite_i),
-      .paddr_i        (paddr_i),
-      .pwdata_i       (pwdata_i),
-      .pstrb_i        (pstrb_i),
-      .pprot_i        (pprot_i),
-      .pready_o       (pready_o),
-      .prdata_o       (prdata_o),
-      .pslverr_o      (pslverr_o),
-      .desc_valid_i   (desc_valid_i),
-      .desc_ready_o   (desc_ready_o),
-      .desc_i         (desc_i),
-      .desc_full_o    (desc_full_o),
-      .head_valid_o   (head_valid),
-      .head_desc_o    (head_desc),
-      .head_seq_o     (head_seq),
-      .head_pop_i     (head_pop),
-      .queue_cfg_o    (queue_cfg),
-      .code_cfg_o     (code_cfg),
-      .llr_tables_o   (llr_tables),
-      .ctx_info_i     (ctx_info),
-      .ctab_req_o     (ctab_req),
-      .ctab_write_o   (ctab_write),
-      .ctab_code_o    (ctab_code),
-      .ctab_slot_o    (ctab_slot),
-      .ctab_wdata_o   (ctab_wdata),
-      .ctab_gnt_i     (ctab_gnt),
-      .ctab_rvalid_i  (ctab_rvalid),
-      .ctab_rdata_i   (ctab_rdata),
-      .sched_cfg_o    (sched_cfg),
-      .perf_snapshot_o(perf_snapshot),
-      .perf_clear_o   (perf_clear),
-      .perf_i         (perf),
-      .charged_i      (perf_charged),
-      .deficit_i      (queue_deficit),
-      .tokens_i       (tokens),
-      .irq_o          (irq_o)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .psel_i           (psel_i),
+      .penable_i        (penable_i),
+      .pwrite_i         (pwrite_i),
+      .paddr_i          (paddr_i),
+      .pwdata_i         (pwdata_i),
+      .pstrb_i          (pstrb_i),
+      .pprot_i          (pprot_i),
+      .pready_o         (pready_o),
+      .prdata_o         (prdata_o),
+      .pslverr_o        (pslverr_o),
+      .desc_valid_i     (desc_valid_i),
+      .desc_ready_o     (desc_ready_o),
+      .desc_i           (desc_i),
+      .desc_full_o      (desc_full_o),
+      .head_valid_o     (head_valid),
+      .head_desc_o      (head_desc),
+      .head_seq_o       (head_seq),
+      .head_reason_o    (head_reason),
+      .head_pop_i       (head_pop),
+      .abort_valid_o    (abort_valid),
+      .abort_queue_o    (abort_queue),
+      .queue_cfg_o      (queue_cfg),
+      .code_cfg_o       (code_cfg),
+      .llr_tables_o     (llr_tables),
+      .code_busy_i      (code_busy),
+      .ctx_info_i       (ctx_info),
+      .ctab_req_o       (ctab_req),
+      .ctab_write_o     (ctab_write),
+      .ctab_code_o      (ctab_code),
+      .ctab_slot_o      (ctab_slot),
+      .ctab_wdata_o     (ctab_wdata),
+      .ctab_gnt_i       (ctab_gnt),
+      .ctab_rvalid_i    (ctab_rvalid),
+      .ctab_rdata_i     (ctab_rdata),
+      .sched_cfg_o      (sched_cfg),
+      .perf_snapshot_o  (perf_snapshot),
+      .perf_clear_o     (perf_clear),
+      .perf_i           (perf),
+      .charged_i        (perf_charged),
+      .deficit_i        (queue_deficit),
+      .tokens_i         (tokens),
+      .stray_i          (stray),
+      .load_end_valid_i (load_end_valid),
+      .load_end_reason_i(load_end_reason),
+      .record_valid_i   (record_valid),
+      .record_queue_i   (m_axis_tuser_o.queue),
+      .irq_o            (irq_o)
   );
+
+  // A status beat leaving ends one job of its queue
+  assign record_valid    = m_axis_tvalid_o && m_axis_tready_i && m_axis_tuser_o.status;
+
+  // The loader and scheduler of this tree do not drive these nets yet, so
+  // they are held inactive here
+  assign code_busy       = '0;
+  assign stray           = 1'b0;
+  assign load_end_valid  = 1'b0;
+  assign load_end_reason = REASON_NONE;
 
   qld_sched #(
       .NUM_CTX   (NUM_CTX),
