@@ -715,6 +715,10 @@ module qld_intake
   logic ctab_stall;
   assign ctab_stall = ctab_req_o && !ctab_gnt_i;
 
+  for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_check_queue
+    `QLD_ASSERT(a_weight_nonzero, queue_cfg_q[q].weight != '0)
+  end
+
   `QLD_ASSERT(a_ready_in_access, pready_q |-> psel_i && penable_i)
   `QLD_ASSERT(a_ctab_held, ctab_stall |=> ctab_req_o)
   `QLD_ASSERT(a_ctab_stable, ctab_stall |=> $stable({ctab_write_o, ctab_code_o, ctab_slot_o}))
@@ -724,7 +728,6 @@ module qld_intake
   `QLD_ASSERT(a_abort_one_cycle, abort_valid_o |=> !abort_valid_o)
   `QLD_ASSERT(a_abort_in_range, abort_valid_o |-> {1'b0, abort_queue_o} < QUEUE_LIMIT)
   `QLD_ASSERT(a_irq_matches, irq_o == |(err_q & irq_enable_q))
-  `QLD_ASSERT(a_weight_nonzero, queue_cfg_o[0].weight != '0)
   `QLD_ASSERT_KNOWN(a_pready_known, pready_o)
   `QLD_ASSERT_KNOWN(a_irq_known, irq_o)
   `QLD_COVER(c_table_wait, ctab_req_o && !ctab_gnt_i)
