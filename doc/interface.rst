@@ -390,15 +390,15 @@ Each queue is configured by the QUEUE_CFG fields of Table 11.
 Every LLR table resets to entries 0 to 3 equal to 1 and entries 4 to 7 equal to
 -1. Code-slot registers reset to 0, so both code slots start disabled.
 
-A code slot is in use while a descriptor naming it waits in any queue, or while
-a job that named it holds a context or has a status record still to send.
-CODE_CTRL bit 8 shows it. The descriptor count behind the bit changes in the
-cycle after a descriptor is accepted or leaves its queue.
+A code slot is in use from the cycle in which a descriptor naming it is accepted
+until the status record of that job has been sent and its context, if it had
+one, is free. A dropped descriptor does not count. CODE_CTRL bit 8 shows the
+value in the decode cycle of the read.
 
 An access listed in Table 12 completes with pslverr_o high and changes nothing.
 A read that gets PSLVERR returns 0. The in-use and enable conditions are
-evaluated in the decode cycle, and a descriptor accepted in the decode cycle
-counts as waiting.
+evaluated in the decode cycle, so a descriptor accepted in the decode cycle
+already makes its code slot in use.
 
 .. table:: Table 12. Accesses answered with PSLVERR
 
