@@ -572,11 +572,11 @@ as in section 7.1 (decode cycle) and section 7.4 (abort cycle).
    QUEUE_CFG or CODE_CTRL write
    Descriptor accepted in the cycle in which pready_o    Checked against the new value of enable
    is high for a QUEUE_CFG or CODE_CTRL write
-   Descriptor naming code slot k accepted in the         The write gets PSLVERR, because the descriptor counts as waiting.
-   decode cycle of a write that is refused while k is    The descriptor itself is accepted (and fails its check if k is
+   Descriptor naming code slot k accepted in the         The write gets PSLVERR, because k is in use from that cycle. The
+   decode cycle of a write that is refused while k is    descriptor itself is accepted (and fails its check if k is
    in use                                                disabled)
-   Last waiting descriptor of code slot k admitted in    The slot is still in use for that write, because the count changes
-   the decode cycle of a write to code slot k            a cycle later and the job then holds a context
+   Last waiting descriptor of code slot k admitted in    The write gets PSLVERR, because the admitted job keeps k in use
+   the decode cycle of a write to code slot k            until its record has been sent
    QUEUE_CFG write and an admission from that queue      Order is free. An admission decided before the cycle in which
                                                          pready_o is high may use the old value
    LLR_TABLE write and an admission that uses that       Order is free. The job receives either the whole old table or the
