@@ -576,7 +576,8 @@ as in section 7.1 (decode cycle) and section 7.4 (abort cycle).
    decode cycle of a write that is refused while k is    descriptor itself is accepted (and fails its check if k is
    in use                                                disabled)
    Last waiting descriptor of code slot k admitted in    The write gets PSLVERR, because the admitted job keeps k in use
-   the decode cycle of a write to code slot k            until its record has been sent
+   the decode cycle of a write that is refused while k   until its record has been sent
+   is in use
    QUEUE_CFG write and an admission from that queue      Order is free. An admission decided before the cycle in which
                                                          pready_o is high may use the old value
    LLR_TABLE write and an admission that uses that       Order is free. The job receives either the whole old table or the
