@@ -29,10 +29,10 @@ constexpr int kMaxZ           = 256;
 constexpr int kMaxRows        = 20;
 constexpr int kMaxCols        = 160;
 constexpr int kMaxCirculants  = 704;
-constexpr int kMaxRowWeight   = 64;
-constexpr int kMaxSlots       = 256;
+constexpr int kMaxRowWeight   = 160;
+constexpr int kMaxSlots       = 296;
 constexpr int kBankDepth      = 88;
-constexpr int kSignDistance   = 9;
+constexpr int kSignDelay      = 9;
 constexpr int kLlrMin         = -8;
 constexpr int kLlrMax         = 7;
 constexpr double kPi          = 3.14159265358979323846;
@@ -174,74 +174,158 @@ Code load_code(const std::string& name) {
 // -----------------------------------------------------------------------------
 // Code table compiler
 // -----------------------------------------------------------------------------
-SlotTable compile_code(const Code& code) {
-  const std::string label = "code " + code.name + ": ";
+namespace {
 
-  // Slot limits
-  if (code.z < 1 || code.z > kMaxZ) fail(label + "Z outside 1 to 256");
-  if (code.rows < 1 || code.rows > kMaxRows) fail(label + "more than 20 block rows");
-  if (code.cols < 1 || code.cols > kMaxCols) fail(label + "more than 160 block columns");
-  if (code.cols - code.rows < 0) fail(label + "fewer block columns than block rows");
-  if (static_cast<int>(code.circs.size()) > kMaxCirculants) fail(label + "more than 704 circulants");
+struct Entry {
+  bool valid = false;
+  int row = 0;
+  int shift = 0;
+  int pos = 0;
+  int saddr = 0;
+  bool row_last = false;
+};
+
+struct Slot {
+  int col = 0;
+  bool col_first = false;
+  bool col_last = false;
+  std::array<Entry, kLanes> lane;
+};
+
+std::string limit_text(const std::string& what, int value, int limit) {
+  return what + " " + std::to_string(value) + ", the limit is " + std::to_string(limit);
+}
+
+// Every limit the code breaks, in one message
+void check_limits(const Code& code, int max_rows, const std::string& label) {
+  if (code.z < 1 || code.z > kMaxZ) fail(label + "Z is " + std::to_string(code.z) + ", it must lie in 1 to 256");
+  if (code.rows < 1 || code.cols < 1) fail(label + "no block rows or no block columns");
+  if (code.cols < code.rows) fail(label + "fewer block columns than block rows");
+  for (const auto& circulant : code.circs) {
+    if (circulant.row < 0 || circulant.row >= code.rows || circulant.col < 0 || circulant.col >= code.cols ||
+        circulant.shift < 0 || circulant.shift >= code.z) {
+      fail(label + "circulant (" + std::to_string(circulant.row) + ", " + std::to_string(circulant.col) +
+           ") lies outside the code");
+    }
+  }
+
+  std::vector<std::string> broken;
+  if (code.rows > kMaxRows) broken.push_back(limit_text("block rows", code.rows, kMaxRows));
+  if (code.rows > max_rows && max_rows < kMaxRows) {
+    broken.push_back(limit_text("block rows", code.rows, max_rows) + " (MAX_ROWS of the build)");
+  }
+  if (code.cols > kMaxCols) broken.push_back(limit_text("block columns", code.cols, kMaxCols));
+  const int circulants = static_cast<int>(code.circs.size());
+  if (circulants > kMaxCirculants) broken.push_back(limit_text("circulants", circulants, kMaxCirculants));
+  std::vector<int> edges(code.rows, 0);
+  for (const auto& circulant : code.circs) ++edges[circulant.row];
+  for (int row = 0; row < code.rows; ++row) {
+    if (edges[row] > kMaxRowWeight) {
+      broken.push_back("block row " + std::to_string(row) + " has " + std::to_string(edges[row]) +
+                       " edges, the limit is " + std::to_string(kMaxRowWeight));
+    }
+  }
+  if (broken.empty()) return;
+
+  std::string message = label;
+  for (size_t i = 0; i < broken.size(); ++i) message += (i ? "; " : "") + broken[i];
+  fail(message);
+}
+
+// Slots in column order, four circulants a slot by row, and the rest of a
+// column in the lanes that hold the fewest circulants so far
+std::vector<Slot> pack_columns(const Code& code, const std::vector<Circulant>& circulants, int& hold) {
+  std::vector<Slot> slots;
+  std::array<int, kLanes> load{};
+  int widest = 1;
+  size_t next = 0;
+  for (int col = 0; col < code.cols; ++col) {
+    std::vector<const Circulant*> column;
+    for (; next < circulants.size() && circulants[next].col == col; ++next) column.push_back(&circulants[next]);
+    const int weight = static_cast<int>(column.size());
+    const int parts = std::max(1, (weight + kLanes - 1) / kLanes);
+    widest = std::max(widest, parts);
+
+    for (int part = 0; part < parts; ++part) {
+      Slot slot;
+      slot.col = col;
+      slot.col_first = part == 0;
+      slot.col_last = part == parts - 1;
+      const int first = part * kLanes;
+      const int count = std::min(kLanes, weight - first);
+
+      std::array<int, kLanes> lanes{0, 1, 2, 3};
+      if (count < kLanes) {
+        std::stable_sort(lanes.begin(), lanes.end(), [&](int a, int b) { return load[a] < load[b]; });
+        std::sort(lanes.begin(), lanes.begin() + std::max(count, 0));
+      }
+      for (int i = 0; i < count; ++i) {
+        Entry& entry = slot.lane[lanes[i]];
+        entry.valid = true;
+        entry.row = column[first + i]->row;
+        entry.shift = column[first + i]->shift;
+        ++load[lanes[i]];
+      }
+      slots.push_back(slot);
+    }
+  }
+  hold = widest - 1;
+  return slots;
+}
+
+// The entries of one lane that lie the sign distance apart form chains, and
+// banks alternate along a chain. Even chains start in bank 0 and odd chains
+// start in banks 0 and 1 in turn, so the banks end up ceil(N/2) and floor(N/2).
+void assign_sign_banks(std::vector<Slot>& slots, int distance, const std::string& label) {
+  const int count = static_cast<int>(slots.size());
+  for (int lane = 0; lane < kLanes; ++lane) {
+    std::vector<int> bank(count, -1);
+    int odd_chains = 0;
+    for (int s = 0; s < count; ++s) {
+      if (!slots[s].lane[lane].valid || (s >= distance && slots[s - distance].lane[lane].valid)) continue;
+      int length = 0;
+      for (int t = s; t < count && slots[t].lane[lane].valid; t += distance) ++length;
+      int start = 0;
+      if (length % 2 == 1) start = odd_chains++ % 2;
+      for (int t = s, k = 0; t < count && slots[t].lane[lane].valid; t += distance, ++k) bank[t] = start ^ (k & 1);
+    }
+
+    std::array<int, 2> filled{0, 0};
+    for (int s = 0; s < count; ++s) {
+      if (bank[s] < 0) continue;
+      if (filled[bank[s]] == kBankDepth) {
+        fail(label + "sign bank " + std::to_string(bank[s]) + " of lane " + std::to_string(lane) +
+             " overflows at slot " + std::to_string(s));
+      }
+      slots[s].lane[lane].saddr = 2 * filled[bank[s]] + bank[s];
+      ++filled[bank[s]];
+    }
+  }
+}
+
+}  // namespace
+
+SlotTable compile_code(const Code& code, int max_rows) {
+  const std::string label = "code " + code.name + ": ";
+  check_limits(code, max_rows, label);
 
   std::vector<Circulant> circulants = code.circs;
   std::sort(circulants.begin(), circulants.end(), [](const Circulant& a, const Circulant& b) {
     return a.col != b.col ? a.col < b.col : a.row < b.row;
   });
-  for (const auto& circulant : circulants) {
-    if (circulant.row < 0 || circulant.row >= code.rows || circulant.col < 0 || circulant.col >= code.cols ||
-        circulant.shift < 0 || circulant.shift >= code.z) {
-      fail(label + "circulant outside the code");
+  for (size_t i = 1; i < circulants.size(); ++i) {
+    if (circulants[i].col == circulants[i - 1].col && circulants[i].row == circulants[i - 1].row) {
+      fail(label + "two circulants at block row " + std::to_string(circulants[i].row) + ", block column " +
+           std::to_string(circulants[i].col));
     }
   }
 
-  struct Entry {
-    bool valid = false;
-    int row = 0;
-    int shift = 0;
-    int pos = 0;
-    int saddr = 0;
-    bool row_last = false;
-  };
-  struct Slot {
-    int col = 0;
-    bool split = false;
-    std::array<Entry, kLanes> lane;
-  };
-  std::vector<Slot> slots;
-
-  // Slots in column order
-  size_t next = 0;
-  for (int col = 0; col < code.cols; ++col) {
-    std::array<std::vector<const Circulant*>, kLanes> by_lane;
-    for (; next < circulants.size() && circulants[next].col == col; ++next) {
-      if (next > 0 && circulants[next - 1].col == col && circulants[next - 1].row == circulants[next].row) {
-        fail(label + "two circulants at one row and column");
-      }
-      by_lane[circulants[next].row % kLanes].push_back(&circulants[next]);
-    }
-    size_t depth = 1;
-    for (int lane = 0; lane < kLanes; ++lane) {
-      if (by_lane[lane].size() > 2) {
-        fail(label + "column " + std::to_string(col) + " has three circulants in lane " + std::to_string(lane));
-      }
-      depth = std::max(depth, by_lane[lane].size());
-    }
-    for (size_t part = 0; part < depth; ++part) {
-      Slot slot;
-      slot.col = col;
-      slot.split = depth == 2 && part == 0;
-      for (int lane = 0; lane < kLanes; ++lane) {
-        if (part < by_lane[lane].size()) {
-          slot.lane[lane].valid = true;
-          slot.lane[lane].row = by_lane[lane][part]->row;
-          slot.lane[lane].shift = by_lane[lane][part]->shift;
-        }
-      }
-      slots.push_back(slot);
-    }
+  int hold = 0;
+  std::vector<Slot> slots = pack_columns(code, circulants, hold);
+  const int slot_count = static_cast<int>(slots.size());
+  if (slot_count > kMaxSlots) {
+    fail(label + limit_text("issue slots", slot_count, kMaxSlots) + " (every block column takes one or more)");
   }
-  if (static_cast<int>(slots.size()) > kMaxSlots) fail(label + "more than 256 issue slots");
 
   // Edge positions and row ends
   std::vector<int> row_weight(code.rows, 0);
@@ -254,41 +338,25 @@ SlotTable compile_code(const Code& code) {
     }
   }
   for (int row = 0; row < code.rows; ++row) {
-    if (row_weight[row] > kMaxRowWeight) fail(label + "row " + std::to_string(row) + " weighs more than 64");
     if (row_end[row] != nullptr) row_end[row]->row_last = true;
   }
 
-  // Sign banks per lane
-  for (int lane = 0; lane < kLanes; ++lane) {
-    std::array<int, 2> filled{0, 0};
-    std::vector<int> bank_of(slots.size(), -1);
-    for (size_t s = 0; s < slots.size(); ++s) {
-      Entry& entry = slots[s].lane[lane];
-      if (!entry.valid) continue;
-      int bank = filled[1] < filled[0] ? 1 : 0;
-      if (s >= kSignDistance && bank_of[s - kSignDistance] >= 0) bank = 1 - bank_of[s - kSignDistance];
-      if (filled[bank] == kBankDepth) {
-        fail(label + "sign bank " + std::to_string(bank) + " of lane " + std::to_string(lane) +
-             " overflows at slot " + std::to_string(s));
-      }
-      entry.saddr = 2 * filled[bank] + bank;
-      ++filled[bank];
-      bank_of[s] = bank;
-    }
-  }
+  assign_sign_banks(slots, kSignDelay + hold, label);
 
   // APB words
   SlotTable table;
+  table.hold = hold;
   for (const auto& slot : slots) {
     std::array<uint32_t, 5> words{};
     for (int lane = 0; lane < kLanes; ++lane) {
       const Entry& entry = slot.lane[lane];
       if (!entry.valid) continue;
       words[lane] = static_cast<uint32_t>(entry.row) | static_cast<uint32_t>(entry.shift) << 5 |
-                    static_cast<uint32_t>(entry.pos) << 13 | static_cast<uint32_t>(entry.saddr) << 19 |
-                    static_cast<uint32_t>(entry.row_last) << 27 | 1u << 28;
+                    static_cast<uint32_t>(entry.pos) << 13 | static_cast<uint32_t>(entry.saddr) << 21 |
+                    static_cast<uint32_t>(entry.row_last) << 29 | 1u << 30;
     }
-    words[4] = static_cast<uint32_t>(slot.col) | static_cast<uint32_t>(slot.split) << 8;
+    words[4] = static_cast<uint32_t>(slot.col) | static_cast<uint32_t>(slot.col_first) << 8 |
+               static_cast<uint32_t>(slot.col_last) << 9;
     table.words.push_back(words);
   }
   return table;

@@ -39,12 +39,15 @@ struct Code {
 std::string resolve_code_path(const std::string& name);
 Code load_code(const std::string& name);
 
-// Issue slots as firmware writes them: words 0 to 4 of every slot.
+// Issue slots as firmware writes them: words 0 to 4 of every slot, and the
+// hold of CODE_SLOTS. max_rows is MAX_ROWS of the build. Throws
+// std::runtime_error naming every limit a code breaks.
 struct SlotTable {
   std::vector<std::array<uint32_t, 5>> words;
+  int hold = 0;
   int slots() const { return static_cast<int>(words.size()); }
 };
-SlotTable compile_code(const Code& code);
+SlotTable compile_code(const Code& code, int max_rows = 20);
 
 // -----------------------------------------------------------------------------
 // Encoding and channel

@@ -33,10 +33,11 @@ std::string usage() {
     table += (e ? "," : "") + std::to_string(defaults.llr_table[e]);
     soft_table += (e ? "," : "") + std::to_string(kSoftTable[e]);
   }
-  return "usage: qld_ref decode|fer|sense --code NAME [options]\n"
+  return "usage: qld_ref decode|fer|sense|table --code NAME [options]\n"
          "  decode                           decode one frame and print its pass trace\n"
          "  fer                              frame error rate over an RBER range\n"
          "  sense                            write frames of sense data to stdout\n"
+         "  table                            print the code table as written over APB\n"
          "  --sense hard|soft1|soft2|soft3   sense mode (hard)\n"
          "  --rber A | A:B                   raw bit error rate, or a range\n"
          "  --points N                       points across a range, evenly spaced (5)\n"
@@ -49,7 +50,8 @@ std::string usage() {
          "  --offset N                       offset O (" + std::to_string(defaults.offset) + ")\n"
          "  --limit N                        v2c limit L (2^(msg_w-1) - 1)\n"
          "  --llr e0,...,e7                  LLR table (hard " + table + ", soft " + soft_table + ")\n"
-         "  --threads N                      worker threads for fer (all cores)\n";
+         "  --threads N                      worker threads for fer (all cores)\n"
+         "  --max-rows N                     MAX_ROWS of the build for table (20)\n";
 }
 
 struct UsageError : std::runtime_error {
@@ -72,6 +74,7 @@ struct Options {
   long frame = 0;
   uint64_t seed = 1;
   int threads = 0;
+  int max_rows = 20;
   bool have_limit = false;
   bool have_table = false;
   DecodeConfig config;
@@ -108,7 +111,8 @@ Options parse_options(int argc, char** argv) {
   if (argc < 2) throw UsageError("no command");
   Options options;
   options.command = argv[1];
-  if (options.command != "decode" && options.command != "fer" && options.command != "sense") {
+  if (options.command != "decode" && options.command != "fer" && options.command != "sense" &&
+      options.command != "table") {
     throw UsageError("unknown command " + options.command);
   }
 
@@ -169,6 +173,8 @@ Options parse_options(int argc, char** argv) {
       options.have_table = true;
     } else if (option == "--threads") {
       options.threads = static_cast<int>(parse_long(option, value, 1, 256));
+    } else if (option == "--max-rows") {
+      options.max_rows = static_cast<int>(parse_long(option, value, 1, 20));
     } else {
       throw UsageError("unknown option " + option);
     }
@@ -176,6 +182,7 @@ Options parse_options(int argc, char** argv) {
 
   // Cross checks
   if (options.code.empty()) throw UsageError("--code is required");
+  if (options.command == "table") return options;
   if (!options.have_rber) throw UsageError("--rber is required");
   const int max_magnitude = (1 << (options.config.msg_w - 1)) - 1;
   if (!options.have_limit) options.config.limit = max_magnitude;
@@ -351,6 +358,40 @@ int run_sense(const Options& options) {
 }
 
 // -----------------------------------------------------------------------------
+// table
+// -----------------------------------------------------------------------------
+// Summary lines, then one line a slot with words 0 to 4 in hex
+int run_table(const Options& options) {
+  const Code code = qld::load_code(options.code);
+  const qld::SlotTable table = qld::compile_code(code, options.max_rows);
+
+  std::array<int, 4> load{};
+  std::array<std::array<int, 2>, 4> banks{};
+  for (const auto& words : table.words) {
+    for (int lane = 0; lane < 4; ++lane) {
+      if ((words[lane] >> 30 & 1) == 0) continue;
+      ++load[lane];
+      ++banks[lane][words[lane] >> 21 & 1];
+    }
+  }
+  std::printf("code        %s (Z %d, %d x %d, %zu circulants)\n", code.name.c_str(), code.z, code.rows, code.cols,
+              code.circs.size());
+  std::printf("slots       %d\n", table.slots());
+  std::printf("hold        %d\n", table.hold);
+  std::printf("CODE_SLOTS  0x%08x\n", static_cast<unsigned>(table.slots()) | static_cast<unsigned>(table.hold) << 16);
+  for (int lane = 0; lane < 4; ++lane) {
+    std::printf("lane %d      %3d circulants, sign banks %2d and %2d\n", lane, load[lane], banks[lane][0],
+                banks[lane][1]);
+  }
+  std::printf("\nslot  word0     word1     word2     word3     word4\n");
+  for (int s = 0; s < table.slots(); ++s) {
+    const auto& words = table.words[s];
+    std::printf("%4d  %08x  %08x  %08x  %08x  %08x\n", s, words[0], words[1], words[2], words[3], words[4]);
+  }
+  return 0;
+}
+
+// -----------------------------------------------------------------------------
 // fer
 // -----------------------------------------------------------------------------
 struct PointResult {
@@ -465,6 +506,7 @@ int main(int argc, char** argv) {
     const Options options = parse_options(argc, argv);
     if (options.command == "decode") return run_decode(options);
     if (options.command == "sense") return run_sense(options);
+    if (options.command == "table") return run_table(options);
     return run_fer(options);
   } catch (const UsageError& error) {
     std::fprintf(stderr, "qld_ref: %s\n%s", error.what(), usage().c_str());

@@ -655,97 +655,313 @@ void test_soft_channel() {
 // -----------------------------------------------------------------------------
 // Code table compiler
 // -----------------------------------------------------------------------------
-uint32_t lane_word(int row, int shift, int pos, int saddr, int row_last) {
-  return static_cast<uint32_t>(row) | static_cast<uint32_t>(shift) << 5 | static_cast<uint32_t>(pos) << 13 |
-         static_cast<uint32_t>(saddr) << 19 | static_cast<uint32_t>(row_last) << 27 | 1u << 28;
+constexpr int kLanes = 4;
+constexpr int kSignDelay = 9;
+
+struct LaneField {
+  bool valid;
+  int row;
+  int shift;
+  int pos;
+  int saddr;
+  bool row_last;
+};
+
+LaneField lane_field(uint32_t word) {
+  return {(word >> 30 & 1) != 0, static_cast<int>(word & 0x1F), static_cast<int>(word >> 5 & 0xFF),
+          static_cast<int>(word >> 13 & 0xFF), static_cast<int>(word >> 21 & 0xFF), (word >> 29 & 1) != 0};
 }
 
-void test_compile_split() {
-  group("compile split column", [] {
-    std::vector<Circulant> circs = {{0, 0, 0}, {1, 0, 15}, {2, 0, 3}, {3, 0, 7},  {0, 1, 1}, {4, 1, 2},
-                                    {1, 1, 5}, {2, 1, 9},  {4, 2, 4}, {5, 2, 6},  {6, 2, 8}, {7, 2, 10}};
-    for (int col = 3; col < 10; ++col) circs.push_back({7, col, col});
-    const qld::SlotTable table = qld::compile_code(make_code(16, 8, 10, circs));
-    check(table.slots() == 11, "eleven slots");
-    if (table.slots() != 11) return;
+uint32_t lane_word(int row, int shift, int pos, int saddr, int row_last) {
+  return static_cast<uint32_t>(row) | static_cast<uint32_t>(shift) << 5 | static_cast<uint32_t>(pos) << 13 |
+         static_cast<uint32_t>(saddr) << 21 | static_cast<uint32_t>(row_last) << 29 | 1u << 30;
+}
+
+uint32_t header_word(int col, bool first, bool last) {
+  return static_cast<uint32_t>(col) | static_cast<uint32_t>(first) << 8 | static_cast<uint32_t>(last) << 9;
+}
+
+// Every rule of the table, worked out again from the words alone
+void check_table(const Code& code, const qld::SlotTable& table, const std::string& name) {
+  const int count = table.slots();
+  std::vector<std::vector<int>> rows_of_col(code.cols);
+  for (const auto& circulant : code.circs) rows_of_col[circulant.col].push_back(circulant.row);
+  for (auto& rows : rows_of_col) std::sort(rows.begin(), rows.end());
+
+  // Columns, headers and circulants
+  std::vector<Circulant> seen;
+  bool order = true;
+  bool headers = true;
+  bool packing = true;
+  bool distinct = true;
+  bool clean = true;
+  int widest = 1;
+  int s = 0;
+  std::array<int, kLanes> load{};
+  int most_load = 0;
+  for (int col = 0; col < code.cols && order; ++col) {
+    const int weight = static_cast<int>(rows_of_col[col].size());
+    const int parts = std::max(1, (weight + 3) / 4);
+    widest = std::max(widest, parts);
+    for (int part = 0; part < parts; ++part, ++s) {
+      if (s >= count) {
+        order = false;
+        break;
+      }
+      const auto& words = table.words[s];
+      headers = headers && words[4] == header_word(col, part == 0, part == parts - 1);
+
+      // Four by row, the rest in the least loaded lanes, lower lane on a tie
+      const int used = std::min(4, weight - 4 * part);
+      std::array<int, kLanes> ranked{0, 1, 2, 3};
+      std::stable_sort(ranked.begin(), ranked.end(), [&](int a, int b) { return load[a] < load[b]; });
+      std::vector<int> chosen(ranked.begin(), ranked.begin() + std::max(used, 0));
+      std::sort(chosen.begin(), chosen.end());
+      if (used == 4) chosen = {0, 1, 2, 3};
+      std::vector<int> rows;
+      for (int lane = 0; lane < kLanes; ++lane) {
+        const LaneField field = lane_field(words[lane]);
+        clean = clean && (words[lane] >> 31) == 0 && (field.valid || words[lane] == 0);
+        if (!field.valid) continue;
+        rows.push_back(field.row);
+        seen.push_back({field.row, col, field.shift});
+        ++load[lane];
+      }
+      for (int i = 0; i < used; ++i) {
+        const LaneField field = lane_field(words[chosen[i]]);
+        packing = packing && field.valid && field.row == rows_of_col[col][4 * part + i];
+      }
+      packing = packing && static_cast<int>(rows.size()) == std::max(used, 0);
+      std::vector<int> sorted = rows;
+      std::sort(sorted.begin(), sorted.end());
+      distinct = distinct && std::adjacent_find(sorted.begin(), sorted.end()) == sorted.end();
+      clean = clean && (words[4] >> 10) == 0;
+    }
+  }
+  for (int lane = 0; lane < kLanes; ++lane) most_load = std::max(most_load, load[lane]);
+  order = order && s == count;
+  std::vector<Circulant> expected = code.circs;
+  auto by_place = [](const Circulant& a, const Circulant& b) {
+    return a.col != b.col ? a.col < b.col : a.row != b.row ? a.row < b.row : a.shift < b.shift;
+  };
+  std::sort(expected.begin(), expected.end(), by_place);
+  std::sort(seen.begin(), seen.end(), by_place);
+  bool same = expected.size() == seen.size();
+  for (size_t i = 0; same && i < seen.size(); ++i) {
+    same = seen[i].row == expected[i].row && seen[i].col == expected[i].col && seen[i].shift == expected[i].shift;
+  }
+  check(order, name + ": slots follow the columns, ceil(w/4) each");
+  check(same, name + ": slots carry exactly the circulants of the code");
+  check(headers, name + ": col, col_first and col_last");
+  check(packing, name + ": four by row, the rest in the least loaded lanes");
+  check(distinct, name + ": rows of every slot distinct");
+  check(clean, name + ": unused bits read 0");
+  check(most_load <= 176, name + ": lane load " + std::to_string(most_load) + " within 176");
+  check(count <= 296, name + ": " + std::to_string(count) + " slots within 296");
+  check(table.hold == widest - 1, name + ": hold " + std::to_string(table.hold) + " is most slots of a column - 1");
+  if (!order) return;
+
+  // Edge positions and row ends
+  std::vector<int> next_pos(code.rows, 0);
+  std::vector<std::pair<int, int>> last(code.rows, {-1, -1});
+  bool positions = true;
+  bool ends = true;
+  for (int slot = 0; slot < count; ++slot) {
+    for (int lane = 0; lane < kLanes; ++lane) {
+      const LaneField field = lane_field(table.words[slot][lane]);
+      if (!field.valid) continue;
+      positions = positions && field.pos == next_pos[field.row]++;
+      last[field.row] = {slot, lane};
+    }
+  }
+  for (int slot = 0; slot < count; ++slot) {
+    for (int lane = 0; lane < kLanes; ++lane) {
+      const LaneField field = lane_field(table.words[slot][lane]);
+      if (!field.valid) continue;
+      ends = ends && field.row_last == (last[field.row] == std::make_pair(slot, lane));
+    }
+  }
+  check(positions, name + ": pos counts each row's edges in slot order");
+  check(ends, name + ": row_last on each row's highest pos only");
+
+  // Sign banks, rechecked by walking every chain from its start
+  const int distance = kSignDelay + table.hold;
+  bool apart = true;
+  bool dense = true;
+  bool chains = true;
+  bool balanced = true;
+  for (int lane = 0; lane < kLanes; ++lane) {
+    auto valid = [&](int slot) { return slot >= 0 && slot < count && lane_field(table.words[slot][lane]).valid; };
+    std::array<int, 2> filled{0, 0};
+    int odd_chains = 0;
+    std::vector<int> start_bank(count, -1);
+    for (int slot = 0; slot < count; ++slot) {
+      if (!valid(slot) || valid(slot - distance)) continue;
+      int length = 0;
+      while (valid(slot + length * distance)) ++length;
+      start_bank[slot] = length % 2 == 1 ? odd_chains++ % 2 : 0;
+    }
+    for (int slot = 0; slot < count; ++slot) {
+      if (!valid(slot)) continue;
+      const LaneField field = lane_field(table.words[slot][lane]);
+      const int bank = field.saddr & 1;
+      dense = dense && field.saddr >> 1 == filled[bank] && filled[bank] < 88;
+      ++filled[bank];
+      if (valid(slot - distance)) apart = apart && bank != (lane_field(table.words[slot - distance][lane]).saddr & 1);
+      int back = 0;
+      while (valid(slot - (back + 1) * distance)) ++back;
+      chains = chains && bank == (start_bank[slot - back * distance] ^ (back & 1));
+    }
+    balanced = balanced && filled[0] - filled[1] >= 0 && filled[0] - filled[1] <= 1;
+  }
+  check(apart, name + ": sign banks differ at distance 9 + H");
+  check(dense, name + ": sign addresses 2n + bank within 88 a bank");
+  check(chains, name + ": banks alternate along chains, odd chains start in turn");
+  check(balanced, name + ": bank 0 holds ceil(N/2) of each lane");
+}
+
+void test_compile_hand() {
+  group("compile hand table", [] {
+    std::vector<Circulant> circs = {{0, 0, 1}, {1, 0, 2}, {2, 0, 3}, {3, 0, 4}, {4, 0, 5},  {0, 1, 6},
+                                    {4, 1, 7}, {5, 3, 0}, {6, 3, 15}, {7, 3, 8}, {1, 4, 9}, {2, 4, 10},
+                                    {3, 4, 11}, {5, 4, 12}, {6, 5, 13}, {6, 6, 14}, {6, 7, 0}};
+    const Code code = make_code(16, 8, 8, circs);
+    const qld::SlotTable table = qld::compile_code(code);
+    check(table.slots() == 9, "nine slots");
+    check(table.hold == 1, "hold 1 for a column of two slots");
+    if (table.slots() != 9) return;
 
     using Words = std::array<uint32_t, 5>;
     const std::vector<Words> expected = {
-        {lane_word(0, 0, 0, 0, 0), lane_word(1, 15, 0, 0, 0), lane_word(2, 3, 0, 0, 0), lane_word(3, 7, 0, 0, 1), 0},
-        {lane_word(0, 1, 1, 1, 1), lane_word(1, 5, 1, 1, 1), lane_word(2, 9, 1, 1, 1), 0, 0x101},
-        {lane_word(4, 2, 0, 2, 0), 0, 0, 0, 1},
-        {lane_word(4, 4, 1, 3, 1), lane_word(5, 6, 0, 2, 1), lane_word(6, 8, 0, 2, 1), lane_word(7, 10, 0, 1, 0), 2},
+        {lane_word(0, 1, 0, 0, 0), lane_word(1, 2, 0, 0, 0), lane_word(2, 3, 0, 0, 0), lane_word(3, 4, 0, 0, 0),
+         header_word(0, true, false)},
+        {lane_word(4, 5, 0, 1, 0), 0, 0, 0, header_word(0, false, true)},
+        {0, lane_word(0, 6, 1, 1, 1), lane_word(4, 7, 1, 1, 1), 0, header_word(1, true, true)},
+        {0, 0, 0, 0, header_word(2, true, true)},
+        {lane_word(5, 0, 0, 2, 0), lane_word(6, 15, 0, 2, 0), 0, lane_word(7, 8, 0, 1, 1), header_word(3, true, true)},
+        {lane_word(1, 9, 1, 3, 1), lane_word(2, 10, 1, 3, 1), lane_word(3, 11, 1, 2, 1), lane_word(5, 12, 1, 2, 1),
+         header_word(4, true, true)},
+        {0, 0, lane_word(6, 13, 1, 3, 0), 0, header_word(5, true, true)},
+        {0, 0, 0, lane_word(6, 14, 2, 3, 0), header_word(6, true, true)},
+        {lane_word(6, 0, 3, 4, 1), 0, 0, 0, header_word(7, true, true)},
     };
-    for (int s = 0; s < 4; ++s) check(table.words[s] == expected[s], "slot " + std::to_string(s) + " words");
-    for (int col = 3; col < 10; ++col) {
-      const int s = col + 1;
-      const Words words = {0, 0, 0, lane_word(7, col, col - 2, col - 1, col == 9), static_cast<uint32_t>(col)};
-      check(table.words[s] == words, "slot " + std::to_string(s) + " words");
-    }
+    for (int s = 0; s < 9; ++s) check(table.words[s] == expected[s], "slot " + std::to_string(s) + " words");
+    check_table(code, table, "hand table");
 
     // Two fields packed by hand
-    check(table.words[0][3] == 0x180000E3u, "slot 0 lane 3 literal");
-    check(table.words[3][0] == 0x18182084u, "slot 3 lane 0 literal");
+    check(table.words[4][3] == 0x60200107u, "slot 4 lane 3 literal");
+    check(table.words[1][4] == 0x200u, "slot 1 header literal");
+  });
+
+  // Lane 0 busy in every slot of a chain of two and a chain of three
+  group("compile sign chains", [] {
+    std::vector<Circulant> circs;
+    const std::vector<int> lane0 = {0, 1, 9, 10, 18};
+    for (int col = 0; col < 20; ++col) {
+      if (std::find(lane0.begin(), lane0.end(), col) != lane0.end()) {
+        for (int row = 0; row < 4; ++row) circs.push_back({row, col, 0});
+      }
+    }
+    const qld::SlotTable table = qld::compile_code(make_code(16, 4, 20, circs));
+    auto saddr = [&](int slot) { return static_cast<int>(table.words[slot][0] >> 21 & 0xFF); };
+    check(table.hold == 0 && table.slots() == 20, "twenty one-slot columns");
+    check(saddr(0) == 0 && saddr(9) == 1 && saddr(18) == 4, "odd chain 0, 9, 18 starts in bank 0");
+    check(saddr(1) == 2 && saddr(10) == 3, "even chain 1, 10 starts in bank 0");
+    check_table(make_code(16, 4, 20, circs), table, "sign chains");
   });
 }
 
-void test_compile_banks() {
-  group("compile sign banks", [] {
-    std::vector<Circulant> circs;
-    for (int col = 0; col < 12; ++col) {
-      const bool lane0 = col <= 1 || col >= 9;
-      circs.push_back({lane0 ? 0 : 1, col, 0});
-    }
-    const qld::SlotTable table = qld::compile_code(make_code(16, 4, 12, circs));
-    check(table.slots() == 12, "twelve slots");
-    if (table.slots() != 12) return;
-    auto saddr = [&](int slot, int lane) { return static_cast<int>((table.words[slot][lane] >> 19) & 0xFF); };
-    check(saddr(0, 0) == 0 && saddr(1, 0) == 1, "lane 0 alternates banks");
-    check(saddr(9, 0) == 3, "slot 9 leaves the bank of slot 0");
-    check(saddr(10, 0) == 2, "slot 10 leaves the bank of slot 1");
-    check(saddr(11, 0) == 4, "slot 11 balances on a tie");
-    bool lane1 = true;
-    for (int s = 2; s <= 8; ++s) lane1 = lane1 && saddr(s, 1) == s - 2;
-    check(lane1, "lane 1 addresses 0 to 6");
-  });
-
-  // Every slot of lane 0 full, 176 accepted and 178 refused
-  auto full_lane = [](int cols) {
-    std::vector<Circulant> circs;
-    for (int col = 0; col < cols; ++col) {
-      circs.push_back({(2 * col) % 5 * 4, col, 0});
-      circs.push_back({(2 * col + 1) % 5 * 4, col, 0});
-    }
-    return make_code(16, 20, cols, circs);
-  };
-  group("compile 176 in one lane", [&] {
-    const qld::SlotTable table = qld::compile_code(full_lane(88));
-    check(table.slots() == 176, "176 slots");
-    std::vector<int> used(176, 0);
-    bool rule = true;
-    for (int s = 0; s < table.slots(); ++s) {
-      const uint32_t word = table.words[s][0];
-      const int address = static_cast<int>((word >> 19) & 0xFF);
-      if (address < 176) ++used[address];
-      if (s >= 9) rule = rule && ((address ^ static_cast<int>(table.words[s - 9][0] >> 19)) & 1) == 1;
-    }
-    check(std::all_of(used.begin(), used.end(), [](int count) { return count == 1; }), "addresses 0 to 175 once");
-    check(rule, "nine slots apart in other banks");
-  });
-  check(throws([&] { qld::compile_code(full_lane(89)); }), "178 in one lane refused");
-
-  // Other refusals
-  check(throws([] { qld::compile_code(make_code(16, 12, 13, {{0, 0, 0}, {4, 0, 0}, {8, 0, 0}})); }),
-        "three circulants in one lane refused");
-  check(!throws([] { qld::compile_code(make_code(16, 12, 13, {{0, 0, 0}, {4, 0, 0}, {9, 0, 0}})); }),
-        "two circulants in one lane accepted");
-  check(throws([] { qld::compile_code(make_code(16, 21, 22, {{0, 0, 0}})); }), "21 rows refused");
-  check(throws([] { qld::compile_code(make_code(16, 4, 161, {{0, 0, 0}})); }), "161 columns refused");
-  {
-    std::vector<Circulant> heavy;
-    for (int col = 0; col < 65; ++col) heavy.push_back({0, col, 0});
-    check(throws([&] { qld::compile_code(make_code(16, 4, 65, heavy)); }), "row weight 65 refused");
+// Random codes at the full limits: 20 x 160, 704 circulants, columns of
+// weight 1, 5, 9, 13 or 17 so every code takes 296 slots, or of any weight
+Code random_limit_code(uint64_t seed, bool any_weight) {
+  qld::Rng rng(seed);
+  std::vector<int> weight(160, 1);
+  int total = 160;
+  while (total < 704) {
+    const int col = static_cast<int>(rng.below(160));
+    const int step = any_weight ? 1 : 4;
+    const int cap = any_weight ? 20 : 17;
+    if (weight[col] + step > cap || total + step > 704) continue;
+    weight[col] += step;
+    total += step;
   }
+  std::vector<Circulant> circs;
+  for (int col = 0; col < 160; ++col) {
+    std::vector<int> rows(20);
+    for (int r = 0; r < 20; ++r) rows[r] = r;
+    for (int i = 0; i < weight[col]; ++i) {
+      std::swap(rows[i], rows[i + rng.below(static_cast<uint32_t>(20 - i))]);
+      circs.push_back({rows[i], col, static_cast<int>(rng.below(256))});
+    }
+  }
+  Code code = make_code(256, 20, 160, circs);
+  code.name = "limit" + std::to_string(seed);
+  return code;
+}
+
+void test_compile_limits() {
+  group("compile random codes at the limits", [] {
+    int full = 0;
+    for (uint64_t seed = 1; seed <= 40; ++seed) {
+      const Code code = random_limit_code(seed, seed % 2 == 0);
+      const qld::SlotTable table = qld::compile_code(code);
+      full += table.slots() == 296;
+      check_table(code, table, code.name);
+    }
+    check(full == 20, "every code of weights 1 mod 4 takes 296 slots");
+  });
+
+  auto refused = [](const Code& code, const std::string& text, int max_rows = 20) {
+    try {
+      qld::compile_code(code, max_rows);
+    } catch (const std::exception& error) {
+      const bool named = std::string(error.what()).find(text) != std::string::npos;
+      if (!named) std::printf("      message: %s\n", error.what());
+      return named;
+    }
+    return false;
+  };
+
+  group("compile at and beyond each limit", [&] {
+    // 20 rows, one row of 160 edges, 704 circulants, 296 slots, all accepted
+    std::vector<Circulant> circs;
+    for (int col = 0; col < 160; ++col) circs.push_back({0, col, col % 256});
+    for (int col = 0; col < 136; ++col) {
+      for (int row = 1; row <= 4; ++row) circs.push_back({(row + col) % 19 + 1, col, 255});
+    }
+    const Code top = make_code(256, 20, 160, circs);
+    const qld::SlotTable table = qld::compile_code(top);
+    check(table.slots() == 296 && table.hold == 1, "limits accepted: 296 slots, hold 1");
+    check_table(top, table, "at the limits");
+
+    // One step beyond each
+    check(refused(make_code(16, 21, 22, {{0, 0, 0}}), "block rows 21, the limit is 20"), "21 block rows refused");
+    check(refused(make_code(16, 9, 10, {{0, 0, 0}}), "block rows 9, the limit is 8 (MAX_ROWS of the build)", 8),
+          "9 block rows refused at MAX_ROWS 8");
+    check(!refused(make_code(16, 8, 10, {{7, 0, 0}}), "", 8), "8 block rows accepted at MAX_ROWS 8");
+    check(refused(make_code(16, 4, 161, {{0, 0, 0}}), "block columns 161, the limit is 160"), "161 columns refused");
+    std::vector<Circulant> wide;
+    for (int col = 0; col < 161; ++col) wide.push_back({7, col, 0});
+    check(refused(make_code(16, 8, 161, wide), "block row 7 has 161 edges, the limit is 160"),
+          "161 edges in a row refused");
+    std::vector<Circulant> many = circs;
+    many.push_back({2, 159, 3});
+    check(refused(make_code(256, 20, 160, many), "circulants 705, the limit is 704"), "705 circulants refused");
+
+    // Columns without circulants each take a slot
+    std::vector<Circulant> heavy;
+    for (int col = 0; col < 35; ++col) {
+      for (int row = 0; row < 20; ++row) heavy.push_back({row, col, 0});
+    }
+    check(refused(make_code(16, 20, 160, heavy), "issue slots 300, the limit is 296"), "300 slots refused");
+    check(!refused(make_code(16, 20, 156, heavy), ""), "296 slots with empty columns accepted");
+
+    // Malformed codes
+    check(refused(make_code(16, 4, 8, {{0, 0, 0}, {0, 0, 3}}), "two circulants at block row 0, block column 0"),
+          "two circulants at one place refused");
+    check(refused(make_code(16, 4, 8, {{0, 0, 16}}), "lies outside the code"), "shift Z refused");
+    check(refused(make_code(16, 5, 4, {{0, 0, 0}}), "fewer block columns than block rows"), "C < R refused");
+  });
 }
 
 // -----------------------------------------------------------------------------
@@ -845,8 +1061,7 @@ void test_project_codes() {
     group(path, [&] {
       const Code code = qld::load_code(path);
       const qld::Encoder encoder(code);
-      const qld::SlotTable table = qld::compile_code(code);
-      check(table.slots() >= code.cols, code.name + ": compiles");
+      check_table(code, qld::compile_code(code), code.name);
 
       // Encoder
       qld::Rng rng(99);
@@ -884,8 +1099,8 @@ int main() {
   test_map_llr();
   test_channel();
   test_soft_channel();
-  test_compile_split();
-  test_compile_banks();
+  test_compile_hand();
+  test_compile_limits();
   test_tiny_code();
   test_project_codes();
   std::printf("model: %d passed, %d failed\n", passed, failed);

@@ -441,10 +441,18 @@ bool Bench::program() {
 }
 
 void Bench::program_code(int slot) {
-  const qld::Code& code      = codes_[slot];
-  const qld::SlotTable table = qld::compile_code(code);
-  const uint32_t base        = REG_CODE_TABLE + CODE_TABLE_STRIDE * slot;
-  const uint32_t regs        = CODE_REG_STRIDE * slot;
+  const qld::Code& code = codes_[slot];
+  qld::SlotTable table;
+  try {
+    table = qld::compile_code(code, build_.max_rows);
+  } catch (const std::exception& error) {
+    fail(nullptr, error.what());
+    return;
+  }
+  const uint32_t base      = REG_CODE_TABLE + CODE_TABLE_STRIDE * slot;
+  const uint32_t regs      = CODE_REG_STRIDE * slot;
+  const uint32_t slot_word = static_cast<uint32_t>(table.slots()) |
+                             (static_cast<uint32_t>(table.hold) << CODE_HOLD_SHIFT);
 
   for (int s = 0; s < table.slots(); ++s) {
     for (int w = 0; w < 5; ++w) write_reg(base + SLOT_STRIDE * s + 4 * w, table.words[s][w]);
@@ -455,10 +463,10 @@ void Bench::program_code(int slot) {
   uint32_t arith = static_cast<uint32_t>(options_.offset) | (static_cast<uint32_t>(limit_) << 8);
   uint32_t ctrl  = 1u | (options_.full_out ? 2u : 0u);
   write_reg(REG_CODE_GEOM + regs, geom);
-  write_reg(REG_CODE_SLOTS + regs, static_cast<uint32_t>(table.slots()));
+  write_reg(REG_CODE_SLOTS + regs, slot_word);
   write_reg(REG_CODE_ARITH + regs, arith);
   expect_reg(REG_CODE_GEOM + regs, geom, "CODE_GEOM");
-  expect_reg(REG_CODE_SLOTS + regs, static_cast<uint32_t>(table.slots()), "CODE_SLOTS");
+  expect_reg(REG_CODE_SLOTS + regs, slot_word, "CODE_SLOTS");
   expect_reg(REG_CODE_ARITH + regs, arith, "CODE_ARITH");
   write_reg(REG_CODE_CTRL + regs, ctrl);
   expect_reg(REG_CODE_CTRL + regs, ctrl, "CODE_CTRL");
@@ -504,7 +512,7 @@ void Bench::check_registers_at_reset() {
 void Bench::check_registers_after_program() {
   for (size_t k = 0; k < codes_.size(); ++k) {
     const qld::Code& code      = codes_[k];
-    const qld::SlotTable table = qld::compile_code(code);
+    const qld::SlotTable table = qld::compile_code(code, build_.max_rows);
     const uint32_t regs        = CODE_REG_STRIDE * static_cast<uint32_t>(k);
     const uint32_t base        = REG_CODE_TABLE + CODE_TABLE_STRIDE * static_cast<uint32_t>(k);
     uint32_t geom              = read_reg(REG_CODE_GEOM + regs);
