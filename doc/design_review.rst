@@ -8,7 +8,8 @@ Design Review Results
 The plan was reviewed before design work by working concrete cases through it.
 Every fault that was shown with a failing case is listed in Table 1 with its
 fix and the test or run that covers it. Rows 11 to 15 come from a second
-reading of the plan. A row whose cover is not yet built says so.
+reading of the plan, and rows from 16 on from the review of any-row lanes. A
+row whose cover is not yet built says so.
 
 .. table:: Table 1. Review findings
 
@@ -60,7 +61,17 @@ reading of the plan. A row whose cover is not yet built says so.
    14   A latency pass 0 overrides the staged context   High      S is always drained after it takes B, so its    unit-cnu (drain after every take), unit-
         while S holds that context's only state                   contents are saved before S is reused, and      sched (bank-S ownership)
                                                                   every candidate obeys rule 3
-   15   Row-to-lane mapping by row mod 4 cannot store   Medium    None yet. Listed in the known issues            unit-model (the compiler refuses such a
-        every code of the specified limits (a weight-4                                                            column)
-        column in rows 0, 4, 8 and 12)
+   15   Row-to-lane mapping by row mod 4 cannot store   High      Any lane carries any block row, a column takes  unit-model (compiler rules and limits),
+        a weight-4 column in rows 0, 4, 8 and 12, a               up to five slots, and each code has a hold H    top-lanes, top-weights, top-limits and
+        weight-9 column, or five rows that pairwise               (interface specification, section 7.2). The     their z64 forms. The top-level tests
+        share weight-4 columns                                    sign banks are chosen by chains, because a      fail until the any-row RTL lands
+                                                                  bank chosen slot by slot can overflow 88
+   16   A rate-0.95 code of 8 block rows by 160         High      pos and idx are 8 bits, so rows of 160 edges    unit-model, top-r95, top-z64-r95 (fail
+        columns of weight 4 has 80 edges a row,                   fit. The save RAM holds 17 bits a check         until the any-row RTL lands)
+        beyond a 6-bit edge position
+   17   Code slot 1 has H = 2 and slot 0 has H = 0.     High      H_out - H_in uncharged bubbles when H falls at  top-hold-mix, top-z64-hold-mix (fail
+        A pass of slot 0 issued right after a pass of             a pass boundary. Bank moves are timed from the  until the any-row RTL lands)
+        slot 1 reaches the posterior stage with it and            outgoing pass's own last accumulate, and the
+        accumulates into bank B before the outgoing               turnaround is 14 + H
+        state leaves
    ===  ==============================================  ========  ==============================================  ========================================

@@ -236,8 +236,16 @@ zeros above.
 A code has R block rows, C block columns and circulants of size Z. Circulant
 (r, c) with shift s connects check i of block row r to codeword bit
 c x Z + ((i + s) mod Z). The first C - R block columns hold the data. The
-limits of a code slot are 20 block rows (and at most MAX_ROWS), 160 block
-columns, 704 circulants and a row weight of 64.
+weight of a block row or block column is the number of its circulants.
+
+A code slot holds any code of at most 20 block rows (and at most MAX_ROWS),
+at least R and at most 160 block columns, and at most 704 circulants. A block
+row holds at most one circulant in each block column, so its weight never
+exceeds the limit of 160 edges. The code table of section 7.2 stores every such
+code in at most 296 issue slots, with at most 176 circulants in each lane and
+88 entries in each sign bank, provided that every block column holds a
+circulant. A column without circulants still takes an issue slot, so a code
+with empty columns can need more than 296 slots, and it is then refused.
 
 6.2 Arithmetic
 --------------
@@ -321,7 +329,7 @@ or more wait states.
    0x0200 + 4t                      LLR_TABLE       RW      Entry e of table t in bits 4e+3:4e
    0x0300 + 32k                     CODE_CTRL       RW      [0] enable, [1] full output, of code slot k
    0x0304 + 32k                     CODE_GEOM       RW      [4:0] rows, [15:8] cols, [23:16] data_cols
-   0x0308 + 32k                     CODE_SLOTS      RW      [8:0] number of issue slots (1 to 256)
+   0x0308 + 32k                     CODE_SLOTS      RW      [8:0] issue slots (1 to 296), [18:16] hold H (0 to 4)
    0x030C + 32k                     CODE_ARITH      RW      [4:0] offset O, [12:8] v2c limit L
    0x0800                           PERF_CTRL       RW      [0] snapshot, [1] clear (Table 13), reads 0
    0x0804                           PERF_CYCLES     RO      Cycles
@@ -334,7 +342,7 @@ or more wait states.
    0x0820                           PERF_FORFEIT    RO      Credit forfeited by all queues, in slots
    0x0840 + 4q                      PERF_CHARGED    RO      Slots charged to queue q
    0x0880 + 4q                      QUEUE_DEFICIT   RO      Deficit of queue q in slots, signed
-   0x4000 + 0x2000k + 32s + 4w      CODE_TABLE      RW      Word w (0 to 4) of slot s of code slot k
+   0x4000 + 0x4000k + 32s + 4w      CODE_TABLE      RW      Word w (0 to 4) of slot s (0 to 295) of code slot k
    ===============================  ==============  ======  ============================================================
 
 Queue registers (QUEUE_CFG, QUEUE_LEVEL, PERF_CHARGED and QUEUE_DEFICIT)
@@ -372,46 +380,74 @@ gets PSLVERR, so a code is changed only while its slot is disabled.
 ---------------
 
 A code table is a list of issue slots that firmware compiles from the code and
-writes with the block disabled for that code slot. Words 0 to 3 of a slot are
-the lane entries of lanes 0 to 3 in the layout of Table 12, and word 4 holds the
-block column in bits 7:0 and the split flag in bit 8. Writes of words 0 to 3 go
-to a staging register, and a write of word 4 stores the staged lanes and the
-header together as slot s. Reads return the stored slot.
+writes while the code slot is disabled. Each slot takes five words in the
+CODE_TABLE window of its code slot. Words 0 to 3 are the lane entries of lanes 0
+to 3 (lane_entry_t), and word 4 is the slot header. Writes of words 0 to 3 go to
+a staging register, and a write of word 4 stores the staged lanes and the header
+together as slot s. Reads return the stored slot. The fields are given in
+Table 12.
 
-.. table:: Table 12. Lane entry (lane_entry_t)
+.. table:: Table 12. Code-table slot words
 
-   =========  ======  ===================================================
-   Field      Bits    Meaning
-   =========  ======  ===================================================
-   row        4:0     Block row
-   shift      12:5    Circulant shift
-   pos        18:13   Position of the edge in its row
-   saddr      26:19   Sign address
-   row_last   27      Last edge of the row
-   valid      28      Lane carries a circulant
-   =========  ======  ===================================================
+   ======  =========  ======  ==============================================
+   Word    Field      Bits    Meaning
+   ======  =========  ======  ==============================================
+   0 to 3  row        4:0     Block row
+   0 to 3  shift      12:5    Circulant shift
+   0 to 3  pos        20:13   Position of the edge in its block row
+   0 to 3  saddr      28:21   Sign address
+   0 to 3  row_last   29      Last edge of the block row
+   0 to 3  valid      30      Lane carries a circulant
+   0 to 3  (none)     31      Reads 0
+   4       col        7:0     Block column
+   4       col_first  8       First slot of its column
+   4       col_last   9       Last slot of its column
+   4       (none)     31:10   Read 0
+   ======  =========  ======  ==============================================
 
-Firmware compiles a code as follows.
+Firmware compiles a code as follows. A lane entry with valid clear is written
+as 0.
 
-1. Slots follow the block columns in order. The lane of a circulant in block
-   row r is r mod 4. A column with at most one circulant in every lane takes
-   one slot. A column with two circulants in some lane takes two consecutive
-   slots, the first with the split flag set, and the first circulant of each
-   lane (by row) goes to the first slot. A column with three circulants in one
-   lane cannot be stored, and a column with none takes one slot with no valid
-   lane.
+1. Slots follow the block columns in order. A column of weight w takes
+   max(1, ceil(w / 4)) consecutive slots. Its circulants, in order of block
+   row, are dealt four to a slot, so slot j of the column carries circulants 4j
+   to 4j + 3. A slot with four circulants places them in lanes 0 to 3 in row
+   order. A slot with fewer places them in the lanes that hold the fewest
+   circulants of the code in earlier slots (the lower lane on a tie), the lower
+   row in the lower lane. A column without circulants takes one slot with no
+   valid lane. col_first is set in the first slot of a column and col_last in
+   its last, so a one-slot column has both.
 2. The pos field numbers the circulants of each block row in slot order from 0,
-   and row_last marks the highest.
-3. Sign addresses are given per lane, walking the slots in order. The entry in
-   slot s goes to bank 1 - b when the same lane has an entry of bank b in slot
-   s - 9, and otherwise to the bank that holds fewer entries of the lane so far
-   (bank 0 on a tie). Its address is 2n + bank, where n counts the earlier
-   entries of the lane in that bank. A bank holds at most 88 entries.
-4. CODE_GEOM takes R, C and C - R, and CODE_SLOTS the number of slots.
+   and row_last marks the highest. Slot order follows the block columns, so
+   these are the edge positions of section 6.2.
+3. The hold H is the largest number of slots that any column takes, minus 1
+   (0 to 4).
+4. Sign addresses are given per lane. Let D = 9 + H. Two entries of a lane are
+   linked when their slots are D apart, and linked entries form chains. Banks
+   alternate along a chain. A chain with an even number of entries starts in
+   bank 0. Chains with an odd number of entries start in bank 0 and bank 1 in
+   turn, in order of their first slot, beginning with bank 0. The address of an
+   entry is 2n + bank, where n counts the entries of the lane in that bank in
+   earlier slots.
+5. CODE_GEOM takes R, C and C - R, and CODE_SLOTS the number of slots and H.
 
-The distance of 9 slots in step 3 is the distance between the read and the
-write of a sign word, and keeping the two in different banks lets each bank be
-a one-port RAM.
+A sign word is read when its slot issues and written D cycles later, and each
+bank is a one-port RAM, so the entries of a lane that lie D slots apart must be
+in different banks. Step 4 ensures this and leaves ceil(N / 2) of the N entries
+of a lane in bank 0 and the rest in bank 1. A lane holds at most 176 entries,
+so no bank exceeds 88. A choice made slot by slot from the counts so far does
+not have this bound, because an entry that a later link forces into the fuller
+bank cannot be moved. Step 1 keeps the lane loads within one of each other, so
+no lane exceeds 176 circulants when the code has at most 704.
+
+Every slot of a code is held for H cycles before its posterior stage, so the
+posterior of a column is complete before its first v2c leaves. Every later
+stage, the sign write included, comes H cycles later than for H = 0, and the
+self-loop turnaround of a code is 14 + H cycles. When a pass of a code with
+hold H_in follows a pass of a code with a larger hold H_out, H_out - H_in
+bubbles are issued between them, so no two slots meet in one stage. These
+bubbles are charged to no queue and do not count in PERF_ISSUE. A pass with an
+equal or larger hold follows without bubbles. The default code has H = 0.
 
 7.3 Performance Counters
 ------------------------

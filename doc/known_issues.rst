@@ -60,4 +60,11 @@ that are not built yet are listed too, because the requirements ask for them.
    18   No top-level test pauses a chased load, and none  The chase abandon rule and the bank-S rule behind these cases are
         sends a latency job while two bulk contexts       covered by unit-sched and unit-cnu only
         alternate
+   19   The top-level tests of codes at the full      The RTL does not yet carry any-row lanes, the hold H, the bubbles
+        limits fail (top-lanes, top-weights, top-r95,     on a fall of H or code tables of 296 slots (interface
+        top-limits, top-hold-mix and their z64 forms)     specification, section 7.2). The codes and their tables were run
+                                                          against the model alone (qld_ref)
+   20   A code with empty block columns can need more     Every column takes at least one issue slot, so such a code is
+        than 296 issue slots                              refused by the compiler although it meets the row, column and
+                                                          circulant limits
    ===  ================================================  ==================================================================
