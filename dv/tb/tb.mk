@@ -172,15 +172,15 @@ TOP_ARGS_z128-random := --code r889_z128.qct --code2 s1632_z128.qct --rber 5e-3 
 # codes at the full limits, default build
 TOP_NAMES   += lanes
 TOP_BIN_lanes        := $(OBJ)/qld_sim
-TOP_ARGS_lanes       := --code t_lanes.qct --rber 1e-2 --queues 2 --full-out --frames 4 --seed 151
+TOP_ARGS_lanes       := --code t_lanes.qct --rber 3e-2 --queues 2 --full-out --frames 4 --seed 151
 
 TOP_NAMES   += weights
 TOP_BIN_weights      := $(OBJ)/qld_sim
-TOP_ARGS_weights     := --code t_weights.qct --rber 1e-2 --queues 2 --full-out --frames 4 --seed 157
+TOP_ARGS_weights     := --code t_weights.qct --rber 4e-2 --queues 2 --full-out --frames 4 --seed 157
 
 TOP_NAMES   += r95
 TOP_BIN_r95          := $(OBJ)/qld_sim
-TOP_ARGS_r95         := --code r95.qct --rber 5e-4 --queues 2 --full-out --frames 3 --seed 163
+TOP_ARGS_r95         := --code r95.qct --rber 1e-3 --queues 2 --full-out --frames 3 --seed 163
 
 TOP_NAMES   += limits
 TOP_BIN_limits       := $(OBJ)/qld_sim
@@ -190,21 +190,21 @@ TOP_ARGS_limits      := --code t_limits.qct --rber 1e-4 --iter-cap 8 --queues 2 
 # Hold 0 and hold 4 in flight together, switching both ways between contexts
 TOP_NAMES   += hold-mix
 TOP_BIN_hold-mix     := $(OBJ)/qld_sim
-TOP_ARGS_hold-mix    := --code r889.qct --code2 t_weights.qct --rber 1.2e-2 --iter-cap 12 --queues 4 \
+TOP_ARGS_hold-mix    := --code r889.qct --code2 t_weights.qct --rber 5e-3 --iter-cap 12 --queues 4 \
                         --full-out --bp 0.2 --frames 10 --seed 173
 
 # codes at the full limits, build z64
 TOP_NAMES   += z64-lanes
 TOP_BIN_z64-lanes    := $(TB_SIM_Z64)
-TOP_ARGS_z64-lanes   := --code t_lanes_z64.qct --rber 2e-2 --queues 2 --full-out --frames 12 --seed 179
+TOP_ARGS_z64-lanes   := --code t_lanes_z64.qct --rber 3.5e-2 --queues 2 --full-out --frames 12 --seed 179
 
 TOP_NAMES   += z64-weights
 TOP_BIN_z64-weights  := $(TB_SIM_Z64)
-TOP_ARGS_z64-weights := --code t_weights_z64.qct --rber 2e-2 --queues 2 --full-out --frames 12 --seed 181
+TOP_ARGS_z64-weights := --code t_weights_z64.qct --rber 4e-2 --queues 2 --full-out --frames 12 --seed 181
 
 TOP_NAMES   += z64-r95
 TOP_BIN_z64-r95      := $(TB_SIM_Z64)
-TOP_ARGS_z64-r95     := --code r95_z64.qct --rber 1.5e-3 --queues 2 --full-out --frames 8 --seed 191
+TOP_ARGS_z64-r95     := --code r95_z64.qct --rber 2.5e-3 --queues 2 --full-out --frames 8 --seed 191
 
 TOP_NAMES   += z64-limits
 TOP_BIN_z64-limits   := $(TB_SIM_Z64)
