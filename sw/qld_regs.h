@@ -38,12 +38,15 @@
   (((uint32_t)(rows) & 0x1Fu) | (((uint32_t)(cols) & 0xFFu) << 8) | \
    (((uint32_t)(data_cols) & 0xFFu) << 16))
 #define QLD_CODE_SLOTS(k)        (0x0308u + 32u * (k))
+#define QLD_CODE_SLOTS_MAX       296u
+#define QLD_CODE_HOLD_MAX        4u
 #define QLD_CODE_SLOTS_VALUE(slots, hold) \
   (((uint32_t)(slots) & 0x1FFu) | (((uint32_t)(hold) & 0x7u) << 16))
 #define QLD_CODE_ARITH(k)        (0x030Cu + 32u * (k))
 #define QLD_CODE_ARITH_VALUE(offset, limit) \
   (((uint32_t)(offset) & 0x1Fu) | (((uint32_t)(limit) & 0x1Fu) << 8))
-#define QLD_CODE_TABLE(k, s, w)  (0x4000u + 0x4000u * (k) + 32u * (s) + 4u * (w))
+#define QLD_CODE_TABLE_STRIDE    0x4000u
+#define QLD_CODE_TABLE(k, s, w)  (0x4000u + QLD_CODE_TABLE_STRIDE * (k) + 32u * (s) + 4u * (w))
 
 /* Lane entry of a code-table slot, words 0 to 3 */
 #define QLD_LANE_ROW(v)          ((uint32_t)(v) & 0x1Fu)
@@ -53,7 +56,7 @@
 #define QLD_LANE_ROW_LAST        (1u << 29)
 #define QLD_LANE_VALID           (1u << 30)
 
-/* Slot header, word 4; writing it stores the slot */
+/* Slot header, word 4, whose write stores the slot */
 #define QLD_SLOT_COL(v)          ((uint32_t)(v) & 0xFFu)
 #define QLD_SLOT_COL_FIRST       (1u << 8)
 #define QLD_SLOT_COL_LAST        (1u << 9)
