@@ -191,7 +191,7 @@ TOP_ARGS_limits      := --code t_limits.qct --rber 1e-4 --iter-cap 8 --queues 2 
 TOP_NAMES   += hold-mix
 TOP_BIN_hold-mix     := $(OBJ)/qld_sim
 TOP_ARGS_hold-mix    := --code r889.qct --code2 t_weights.qct --rber 5e-3 --iter-cap 12 --queues 4 \
-                        --full-out --bp 0.2 --frames 10 --seed 173
+                        --full-out --bp 0.2 --frames 16 --seed 173
 
 # codes at the full limits, build z64
 TOP_NAMES   += z64-lanes
@@ -214,7 +214,7 @@ TOP_ARGS_z64-limits  := --code t_limits_z64.qct --rber 3e-4 --iter-cap 8 --queue
 TOP_NAMES   += z64-hold-mix
 TOP_BIN_z64-hold-mix  := $(TB_SIM_Z64)
 TOP_ARGS_z64-hold-mix := --code t_limits_z64.qct --code2 t_lanes_z64.qct --rber 2e-3 --iter-cap 12 \
-                         --queues 4 --latency-queues 3 --full-out --bp 0.2 --reg-checks --frames 24 \
+                         --queues 4 --latency-queues 3 --full-out --bp 0.2 --reg-checks --frames 32 \
                          --seed 197
 
 # -----------------------------------------------------------------------------
