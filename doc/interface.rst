@@ -500,10 +500,11 @@ Every slot of a code is held for H cycles before its posterior stage, so the
 posterior of a column is complete before its first v2c leaves. Every later
 stage, the sign write included, comes H cycles later than for H = 0, and the
 self-loop turnaround of a code is 14 + H cycles. When a pass of a code with
-hold H_in follows a pass of a code with a larger hold H_out, H_out - H_in
-bubbles are issued between them, so no two slots meet in one stage. These
-bubbles are charged to no queue and do not count in PERF_ISSUE. A pass with an
-equal or larger hold follows without bubbles. The default code has H = 0.
+hold H_in follows a pass of a code with a larger hold H_out, its first slot
+issues no earlier than H_out - H_in + 1 cycles after the last slot of the
+outgoing pass, so no two slots meet in one stage. The cycles in between carry
+bubbles, which are charged to no queue and do not count in PERF_ISSUE. A pass
+with an equal or larger hold may follow at once. The default code has H = 0.
 
 7.3 Performance Counters
 ------------------------
