@@ -67,4 +67,11 @@ that are not built yet are listed too, because the requirements ask for them.
                                                           boundary. Found by reasoning, not measured at the top level
    20   Codes with a hold above 0 have not run at the     qld_cnu, qld_sched and the model take the hold in other changes.
         top level                                         The hold timing is measured by unit-vnu only
+   21   The top-level tests of codes at the full          The RTL does not yet carry any-row lanes, the hold H, the bubbles
+        limits fail (top-lanes, top-weights, top-r95,     on a fall of H or code tables of 296 slots (interface
+        top-limits, top-hold-mix and their z64 forms)     specification, section 7.2). The codes and their tables were run
+                                                          against the model alone (qld_ref)
+   22   A code with empty block columns can need more     Every column takes at least one issue slot, so such a code is
+        than 296 issue slots                              refused by the compiler although it meets the row, column and
+                                                          circulant limits
    ===  ================================================  ==================================================================
