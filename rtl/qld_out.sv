@@ -29,9 +29,10 @@ module qld_out
     output out_user_t              m_axis_tuser_o,
     output logic                   m_axis_tlast_o,
 
-    // Context release after the status beat
-    output logic             release_valid_o,
-    output logic [CTX_W-1:0] release_ctx_o
+    // Packets started, and context release after the status beat
+    output logic [NUM_CTX-1:0] started_o,
+    output logic               release_valid_o,
+    output logic [  CTX_W-1:0] release_ctx_o
 );
 
   // ---------------------------------------------------------------------------
@@ -142,24 +143,25 @@ module qld_out
   logic       [ PICK_W-1:0]            last_q;
   logic       [NUM_CTX-1:0]            avail;
   logic       [NUM_CTX-1:0]            avail_latency;
-  logic       [NUM_CTX-1:0]            avail_started;
+  logic       [NUM_CTX-1:0]            avail_aside;
   logic       [NUM_CTX-1:0]            pick_cand;
   pick_t                               pick;
   logic       [  CTX_W-1:0]            pick_ctx;
   ctx_info_t                           pick_info;
   logic       [  COL_W-1:0]            pick_beats;
-  logic       [NUM_CTX-1:0]            started_q;
+  logic       [NUM_CTX-1:0]            aside_q;
+  logic       [NUM_CTX-1:0]            begun_q;
   logic       [NUM_CTX-1:0][COL_W-1:0] resume_col_q;
 
   assign avail         = eligible_q & ~released_q & is_done;
   assign avail_latency = avail & latency;
-  assign avail_started = avail & started_q;
+  assign avail_aside = avail & aside_q;
 
   always_comb begin
     if (avail_latency != '0) begin
       pick_cand = avail_latency;
-    end else if (avail_started != '0) begin
-      pick_cand = avail_started;
+    end else if (avail_aside != '0) begin
+      pick_cand = avail_aside;
     end else begin
       pick_cand = avail;
     end
@@ -230,7 +232,7 @@ module qld_out
     resume_col = '0;
     resumed    = 1'b0;
     for (int c = 0; c < NUM_CTX; c++) begin
-      if (cur_ctx_q == CTX_W'(c) && started_q[c]) begin
+      if (cur_ctx_q == CTX_W'(c) && aside_q[c]) begin
         resume_col = resume_col_q[c];
         resumed    = 1'b1;
       end
@@ -406,14 +408,14 @@ module qld_out
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      started_q    <= '0;
+      aside_q      <= '0;
       resume_col_q <= '0;
     end else begin
       for (int c = 0; c < NUM_CTX; c++) begin
         if (!is_done[c]) begin
-          started_q[c] <= 1'b0;
+          aside_q[c] <= 1'b0;
         end else if (issue_data && seg_end && preempt && cur_ctx_q == CTX_W'(c)) begin
-          started_q[c]    <= 1'b1;
+          aside_q[c]      <= 1'b1;
           resume_col_q[c] <= col_q + 1'b1;
         end
       end
@@ -446,6 +448,24 @@ module qld_out
     end
   end
 
+  // A packet has started once it is picked, because its record is read in
+  // the next cycle. qld_sched may rewrite the record of a DONE context only
+  // while this flag is low.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      begun_q <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CTX; c++) begin
+        if (!is_done[c]) begin
+          begun_q[c] <= 1'b0;
+        end else if (start && pick_ctx == CTX_W'(c)) begin
+          begun_q[c] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  assign started_o       = begun_q;
   assign release_valid_o = release_valid_q;
   assign release_ctx_o   = release_ctx_q;
 
@@ -480,6 +500,8 @@ module qld_out
   `QLD_ASSERT_KNOWN(a_tvalid_known, m_axis_tvalid_o)
   `QLD_ASSERT_KNOWN(a_release_known, release_valid_o)
   `QLD_ASSERT(a_preempt_bulk, issue_data && seg_end && preempt |-> !cur_latency_q)
+  `QLD_ASSERT(a_begun_sending, state_q != OUT_IDLE |-> (cur_hot & ~begun_q) == '0)
+  `QLD_ASSERT(a_begun_before_aside, (aside_q & ~begun_q) == '0)
   `QLD_ASSERT(a_resume_data, state_q == OUT_LOAD && resumed |-> resume_col < pick_beats)
   `QLD_COVER(c_backpressure, m_axis_tvalid_o && !m_axis_tready_i)
   `QLD_COVER(c_preempt, issue_data && seg_end && preempt)

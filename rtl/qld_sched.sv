@@ -17,13 +17,19 @@ module qld_sched
     input  logic       [NUM_QUEUES-1:0]            head_valid_i,
     input  desc_t      [NUM_QUEUES-1:0]            head_desc_i,
     input  logic       [NUM_QUEUES-1:0][SEQ_W-1:0] head_seq_i,
+    input  reason_e    [NUM_QUEUES-1:0]            head_reason_i,
     output logic       [NUM_QUEUES-1:0]            head_pop_o,
     input  queue_cfg_t [NUM_QUEUES-1:0]            queue_cfg_i,
     input  code_cfg_t  [CODE_SLOTS-1:0]            code_cfg_i,
     input  sched_cfg_t                             sched_cfg_i,
 
-    // Context table
-    output ctx_info_t [NUM_CTX-1:0] ctx_info_o,
+    // Queue abort
+    input logic               abort_valid_i,
+    input logic [QUEUE_W-1:0] abort_queue_i,
+
+    // Context table and code slots in use
+    output ctx_info_t [   NUM_CTX-1:0] ctx_info_o,
+    output logic      [CODE_SLOTS-1:0] code_busy_o,
 
     // Admission
     output logic             admit_valid_o,
@@ -35,10 +41,11 @@ module qld_sched
     input  logic       sreq_ready_i,
     output sense_req_t sreq_o,
 
-    // Load progress and completion
-    input logic [NUM_CTX-1:0][COL_W-1:0] load_cols_i,
-    input logic                          load_done_i,
-    input tag_t                          load_done_tag_i,
+    // Load progress and end
+    input logic    [NUM_CTX-1:0][COL_W-1:0] load_cols_i,
+    input logic                             load_end_valid_i,
+    input tag_t                             load_end_tag_i,
+    input reason_e                          load_end_reason_i,
 
     // Passes
     output logic         pass_start_o,
@@ -57,15 +64,17 @@ module qld_sched
     // Bank S
     output logic restore_valid_o,
     output tag_t restore_tag_o,
-    output logic s_cancel_o,
+    output logic s_cancel_drain_o,
+    output logic s_cancel_restore_o,
     input  logic s_loaded_i,
     input  tag_t s_loaded_tag_i,
     input  logic drain_done_i,
     input  logic restore_done_i,
 
-    // Output release
-    input logic             release_valid_i,
-    input logic [CTX_W-1:0] release_ctx_i,
+    // Output progress and release
+    input logic [NUM_CTX-1:0] out_started_i,
+    input logic               release_valid_i,
+    input logic [  CTX_W-1:0] release_ctx_i,
 
     // Counters, deficits and tokens
     input  logic                                  perf_snapshot_i,
@@ -111,8 +120,6 @@ module qld_sched
   ctx_info_t [NUM_CTX-1:0] ctx_d;
   logic      [NUM_CTX-1:0] inflight_q;
   logic      [NUM_CTX-1:0] inflight_d;
-  logic      [NUM_CTX-1:0] saved_q;
-  logic      [NUM_CTX-1:0] saved_d;
   logic      [NUM_CTX-1:0] release_pend_q;
   logic      [NUM_CTX-1:0] release_pend_d;
 
@@ -126,60 +133,60 @@ module qld_sched
   logic      [NUM_CTX-1:0] occupied_q;
   logic      [NUM_CTX-1:0] occupied_d;
 
-  // Bank B owner: the context of the newest started pass
+  // Queue abort waiting for a pass or a load to end
+  logic      [NUM_CTX-1:0] abort_q;
+  logic      [NUM_CTX-1:0] abort_d;
+
+  // Banks B and S, kept in qld_sched_bank
   logic                    b_valid_q;
-  logic                    b_valid_d;
   tag_t                    b_tag_q;
-  tag_t                    b_tag_d;
-
-  // Bank S: a pending take of B, a drain, a restore and a clean copy
+  logic                    b_alive;
   logic                    take_pend_q;
-  logic                    take_pend_d;
   tag_t                    take_tag_q;
-  tag_t                    take_tag_d;
   logic                    drain_q;
-  logic                    drain_d;
   tag_t                    drain_tag_q;
-  tag_t                    drain_tag_d;
   logic                    rest_q;
-  logic                    rest_d;
   tag_t                    rest_tag_q;
-  tag_t                    rest_tag_d;
   logic                    hold_q;
-  logic                    hold_d;
   tag_t                    hold_tag_q;
-  tag_t                    hold_tag_d;
-  logic                    cancel_d;
-  logic                    s_cancel_q;
-  logic                    restore_valid_q;
-  tag_t                    restore_tag_q;
+  logic      [NUM_CTX-1:0] saved_q;
+  logic      [NUM_CTX-1:0] s_busy;
 
-  assign ctx_info_o      = ctx_q;
-  assign restore_valid_o = restore_valid_q;
-  assign restore_tag_o   = restore_tag_q;
-  assign s_cancel_o      = s_cancel_q;
+  assign ctx_info_o = ctx_q;
 
   // ---------------------------------------------------------------------------
   // Context decode
   // ---------------------------------------------------------------------------
-  logic [NUM_CTX-1:0] is_free;
-  logic [NUM_CTX-1:0] is_loading;
-  logic [NUM_CTX-1:0] is_ready;
-  logic [NUM_CTX-1:0] is_decoding;
-  logic [NUM_CTX-1:0] is_done;
-  logic [NUM_CTX-1:0] alive;
-  logic [NUM_CTX-1:0] at_cap_q;
-  logic [NUM_CTX-1:0] result_hit;
-  logic [NUM_CTX-1:0] discard_hit;
-  logic [NUM_CTX-1:0] decide_hit;
-  logic [NUM_CTX-1:0] cont_now;
-  logic [NUM_CTX-1:0] end_now;
-  logic [NUM_CTX-1:0] abandon_hit;
-  logic [NUM_CTX-1:0] release_hit;
-  logic [NUM_CTX-1:0] load_hit;
-  logic               syn_zero;
+  logic    [NUM_CTX-1:0] is_free;
+  logic    [NUM_CTX-1:0] is_loading;
+  logic    [NUM_CTX-1:0] is_ready;
+  logic    [NUM_CTX-1:0] is_decoding;
+  logic    [NUM_CTX-1:0] is_done;
+  logic    [NUM_CTX-1:0] alive;
+  logic    [NUM_CTX-1:0] at_cap_q;
+  logic    [NUM_CTX-1:0] result_hit;
+  logic    [NUM_CTX-1:0] discard_hit;
+  logic    [NUM_CTX-1:0] decide_hit;
+  logic    [NUM_CTX-1:0] stall_now;
+  logic    [NUM_CTX-1:0] cont_now;
+  logic    [NUM_CTX-1:0] end_now;
+  logic    [NUM_CTX-1:0] abandon_hit;
+  logic    [NUM_CTX-1:0] release_hit;
+  logic    [NUM_CTX-1:0] load_hit;
+  logic    [NUM_CTX-1:0] abort_hit;
+  logic    [NUM_CTX-1:0] abort_end;
+  logic                  syn_zero;
+  logic                  load_failed;
 
-  assign syn_zero = (pass_result_i.syn_weight == '0);
+  // Stall stop: lowest weight so far, passes since it fell, and whether
+  // one more such pass reaches STALL_PASSES
+  logic    [NUM_CTX-1:0][COUNT_W-1:0] min_weight_q;
+  logic    [NUM_CTX-1:0][STALL_W-1:0] no_gain_q;
+  logic    [NUM_CTX-1:0]              stall_due_q;
+  logic    [NUM_CTX-1:0]              weight_fell;
+
+  assign syn_zero    = (pass_result_i.syn_weight == '0);
+  assign load_failed = (load_end_reason_i != REASON_NONE);
 
   // A chased pass keeps its context LOADING, so a running chase counts as
   // live state for the bank moves until it is abandoned
@@ -194,36 +201,18 @@ module qld_sched
                             && inflight_q[c];
     assign discard_hit[c] = result_hit[c] && discard_q[c];
     assign decide_hit[c] = result_hit[c] && !discard_q[c];
-    assign cont_now[c] = decide_hit[c] && !syn_zero && !at_cap_q[c];
-    assign end_now[c] = decide_hit[c] && (syn_zero || at_cap_q[c]);
+    assign weight_fell[c] = (pass_result_i.syn_weight < min_weight_q[c]);
+    assign stall_now[c]   = (ctx_q[c].pass != '0) && !weight_fell[c] && stall_due_q[c];
+    assign abort_hit[c]   = abort_valid_i && (abort_queue_i == ctx_q[c].queue) && !is_free[c];
+    assign abort_end[c]   = abort_q[c] || abort_hit[c];
+    assign end_now[c]     = decide_hit[c]
+                            && (syn_zero || at_cap_q[c] || stall_now[c] || abort_end[c]);
+    assign cont_now[c] = decide_hit[c] && !end_now[c];
     assign abandon_hit[c] = abandon_valid_i && (abandon_tag_i == ctx_q[c].tag) && chase_q[c];
     assign release_hit[c] = release_valid_i && (release_ctx_i == CTX_W'(c));
-    assign load_hit[c]    = load_done_i && (load_done_tag_i == ctx_q[c].tag)
+    assign load_hit[c]    = load_end_valid_i && (load_end_tag_i == ctx_q[c].tag)
                             && (ctx_q[c].state == CTX_LOADING);
   end
-
-  // Liveness of the jobs that banks B and S name
-  logic b_alive;
-  logic take_alive;
-  logic drain_decided;
-
-  always_comb begin
-    b_alive       = 1'b0;
-    take_alive    = 1'b0;
-    drain_decided = 1'b0;
-    for (int c = 0; c < NUM_CTX; c++) begin
-      if (b_tag_q == ctx_q[c].tag && alive[c]) begin
-        b_alive = b_valid_q;
-      end
-      if (take_tag_q == ctx_q[c].tag && alive[c]) begin
-        take_alive = 1'b1;
-      end
-      if (drain_tag_q.ctx == CTX_W'(c)) begin
-        drain_decided = !inflight_q[c];
-      end
-    end
-  end
-
   // ---------------------------------------------------------------------------
   // Fair share and pick order
   // ---------------------------------------------------------------------------
@@ -351,9 +340,8 @@ module qld_sched
   logic        [     CTX_W-1:0] adm_ctx_q;
 
   for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_queue_ok
-    assign queue_ok[q] = head_valid_i[q] && queue_cfg_i[q].enable
-                         && code_cfg_i[head_desc_i[q].code].enable
-                         && (head_desc_i[q].sense == SENSE_HARD);
+    assign queue_ok[q] = head_valid_i[q] && ((head_reason_i[q] != REASON_NONE)
+                         || (queue_cfg_i[q].enable && code_cfg_i[head_desc_i[q].code].enable));
     assign queue_latency[q] = queue_cfg_i[q].latency;
   end
 
@@ -444,7 +432,37 @@ module qld_sched
     assign head_pop_o[q] = adm_pend_q && (adm_queue_q == QUEUE_W'(q));
   end
 
-  assign admit_valid_o = adm_pend_q;
+  // Record-only admissions
+  logic    adm_record_q;
+  reason_e adm_reason_q;
+  logic    adm_abort;
+  logic    adm_record;
+  reason_e adm_reason;
+
+  // A head with a reason, or one whose queue is aborted in the cycle of its
+  // pick or its admission, takes a context straight to DONE. The head can
+  // still be marked ABORT between pick and admission, so both cycles count.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      adm_record_q <= 1'b0;
+      adm_reason_q <= REASON_NONE;
+    end else if (admit_go) begin
+      adm_record_q <= abort_valid_i && (abort_queue_i == queue_pick.index);
+      adm_reason_q <= REASON_ABORT;
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        if (queue_pick.index == QUEUE_W'(q) && head_reason_i[q] != REASON_NONE) begin
+          adm_record_q <= 1'b1;
+          adm_reason_q <= head_reason_i[q];
+        end
+      end
+    end
+  end
+
+  assign adm_abort  = abort_valid_i && (abort_queue_i == adm_queue_q);
+  assign adm_record = adm_record_q || adm_abort;
+  assign adm_reason = adm_record_q ? adm_reason_q : REASON_ABORT;
+
+  assign admit_valid_o = adm_pend_q && !adm_record;
   assign admit_ctx_o   = adm_ctx_q;
   assign admit_tbl_o   = adm_desc.llr_tbl;
 
@@ -458,7 +476,7 @@ module qld_sched
     if (!rst_ni) begin
       sreq_valid_q <= 1'b0;
       sreq_q       <= '0;
-    end else if (adm_pend_q) begin
+    end else if (adm_pend_q && !adm_record) begin
       sreq_valid_q     <= 1'b1;
       sreq_q.job       <= adm_desc.job;
       sreq_q.queue     <= adm_desc.queue;
@@ -589,10 +607,7 @@ module qld_sched
   ctx_pick_t               stage_pick;
   ctx_pick_t               stage_q;
   logic                    stage_ok;
-  logic                    stage_settled;
-  logic                    restore_go;
   tag_t                    stage_tag;
-  logic                    stage_in_s;
 
   for (genvar c = 0; c < NUM_CTX; c++) begin : g_stage
     assign stage_cand[c] = is_decoding[c] && !inflight_q[c]
@@ -620,182 +635,94 @@ module qld_sched
     end
   end
 
-  assign stage_in_s = (hold_q && hold_tag_q == stage_tag) || (drain_q && drain_tag_q == stage_tag);
+  // ---------------------------------------------------------------------------
+  // Job ends
+  // ---------------------------------------------------------------------------
+  // A job ends at a final decision, at the end of a load that failed or was
+  // aborted, or at once when its queue is aborted while it has no pass in the
+  // pipeline and no load running. A pass that starts in the abort cycle is
+  // in progress, so it finishes first.
+  logic [NUM_CTX-1:0] fire_hit;
+  logic [NUM_CTX-1:0] adm_hit;
+  logic [NUM_CTX-1:0] pass_busy;
+  logic [NUM_CTX-1:0] abort_now;
+  logic [NUM_CTX-1:0] load_stop;
+  logic [NUM_CTX-1:0] job_end;
+  logic [NUM_CTX-1:0] b_drop;
+  logic               quiet;
 
-  // A cancel can only be decided in a cycle with a pass result or a take, so
-  // no restore starts then
-  assign stage_settled = !take_pend_q && !rest_q && !s_cancel_q && !fire
-                         && !pass_result_valid_i && !s_loaded_i
-                         && (!drain_q || drain_decided);
+  for (genvar c = 0; c < NUM_CTX; c++) begin : g_end
+    assign fire_hit[c]  = fire && (pick_ctx == CTX_W'(c));
+    assign adm_hit[c]   = adm_pend_q && (adm_ctx_q == CTX_W'(c));
+    assign pass_busy[c] = (inflight_q[c] && !result_hit[c]) || fire_hit[c];
+    assign abort_now[c] = abort_hit[c] && (is_ready[c] || is_decoding[c]) && !pass_busy[c];
+    assign load_stop[c] = load_hit[c] && (load_failed || abort_end[c]);
+    assign job_end[c]   = end_now[c] || abort_now[c] || load_stop[c];
+    assign b_drop[c]    = job_end[c] || discard_hit[c];
+  end
 
-  assign restore_go = stage_settled && stage_ok && !stage_in_s;
+  assign quiet = !fire && !pass_result_valid_i && !abort_valid_i && !load_end_valid_i;
 
   // ---------------------------------------------------------------------------
   // Bank ownership
   // ---------------------------------------------------------------------------
-  logic [NUM_CTX-1:0] s_names_now;
+  tag_t [NUM_CTX-1:0] ctx_tag;
 
-  for (genvar c = 0; c < NUM_CTX; c++) begin : g_s_names
-    assign s_names_now[c] = (drain_q && !drain_done_i && drain_tag_q == ctx_q[c].tag)
-                         || (s_loaded_i && take_alive && take_tag_q == ctx_q[c].tag)
-                         || (hold_q && !s_loaded_i && hold_tag_q == ctx_q[c].tag)
-                         || (drain_done_i && drain_q && !rest_q && drain_tag_q == ctx_q[c].tag)
-                         || (restore_done_i && rest_q && rest_tag_q == ctx_q[c].tag);
+  for (genvar c = 0; c < NUM_CTX; c++) begin : g_tag
+    assign ctx_tag[c] = ctx_q[c].tag;
   end
 
-  always_comb begin
-    b_valid_d   = b_valid_q;
-    b_tag_d     = b_tag_q;
-    take_pend_d = take_pend_q;
-    take_tag_d  = take_tag_q;
-    drain_d     = drain_q;
-    drain_tag_d = drain_tag_q;
-    rest_d      = rest_q;
-    rest_tag_d  = rest_tag_q;
-    hold_d      = hold_q;
-    hold_tag_d  = hold_tag_q;
-    saved_d     = saved_q;
-    cancel_d    = 1'b0;
-
-    // S takes B
-    if (s_loaded_i) begin
-      take_pend_d = 1'b0;
-      hold_d      = 1'b0;
-      if (take_alive) begin
-        drain_d     = 1'b1;
-        drain_tag_d = take_tag_q;
-      end else begin
-        cancel_d = 1'b1;
-      end
-    end
-
-    // Drain and restore progress
-    if (drain_done_i && drain_q) begin
-      drain_d = 1'b0;
-      for (int c = 0; c < NUM_CTX; c++) begin
-        if (drain_tag_q == ctx_q[c].tag) begin
-          saved_d[c] = 1'b1;
-        end
-      end
-      if (!rest_q) begin
-        hold_d     = 1'b1;
-        hold_tag_d = drain_tag_q;
-      end
-    end
-
-    if (restore_done_i && rest_q) begin
-      rest_d     = 1'b0;
-      hold_d     = 1'b1;
-      hold_tag_d = rest_tag_q;
-    end
-
-    // Job ends, checked against the S state of this cycle including the
-    // take, drain and restore events above. A void chased pass leaves
-    // nothing in B that is needed.
-    for (int c = 0; c < NUM_CTX; c++) begin
-      if (end_now[c]) begin
-        if (s_names_now[c]) begin
-          cancel_d = 1'b1;
-        end
-      end
-      if ((end_now[c] || discard_hit[c]) && b_valid_q && b_tag_q == ctx_q[c].tag) begin
-        b_valid_d = 1'b0;
-      end
-    end
-
-    if (cancel_d) begin
-      drain_d = 1'b0;
-      rest_d  = 1'b0;
-      hold_d  = 1'b0;
-    end
-
-    // Restore start
-    if (restore_go) begin
-      rest_d     = 1'b1;
-      rest_tag_d = stage_tag;
-      hold_d     = 1'b0;
-    end
-
-    // Pass start
-    if (fire) begin
-      if (fire_cmd.f_src == FSRC_S) begin
-        hold_d = 1'b0;
-      end
-      if (fire_cmd.s_take_b) begin
-        take_pend_d = 1'b1;
-        take_tag_d  = b_tag_q;
-      end
-      b_valid_d = 1'b1;
-      b_tag_d   = fire_cmd.tag;
-      for (int c = 0; c < NUM_CTX; c++) begin
-        if (pick_ctx == CTX_W'(c)) begin
-          saved_d[c] = 1'b0;
-        end
-      end
-    end
-
-    // Admission
-    if (adm_pend_q) begin
-      for (int c = 0; c < NUM_CTX; c++) begin
-        if (adm_ctx_q == CTX_W'(c)) begin
-          saved_d[c] = 1'b0;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      b_valid_q       <= 1'b0;
-      b_tag_q         <= '0;
-      take_pend_q     <= 1'b0;
-      take_tag_q      <= '0;
-      drain_q         <= 1'b0;
-      drain_tag_q     <= '0;
-      rest_q          <= 1'b0;
-      rest_tag_q      <= '0;
-      hold_q          <= 1'b0;
-      hold_tag_q      <= '0;
-      saved_q         <= '0;
-      s_cancel_q      <= 1'b0;
-      restore_valid_q <= 1'b0;
-      restore_tag_q   <= '0;
-    end else begin
-      b_valid_q       <= b_valid_d;
-      b_tag_q         <= b_tag_d;
-      take_pend_q     <= take_pend_d;
-      take_tag_q      <= take_tag_d;
-      drain_q         <= drain_d;
-      drain_tag_q     <= drain_tag_d;
-      rest_q          <= rest_d;
-      rest_tag_q      <= rest_tag_d;
-      hold_q          <= hold_d;
-      hold_tag_q      <= hold_tag_d;
-      saved_q         <= saved_d;
-      s_cancel_q      <= cancel_d;
-      restore_valid_q <= restore_go;
-      if (restore_go) begin
-        restore_tag_q <= stage_tag;
-      end
-    end
-  end
+  qld_sched_bank #(
+      .NUM_CTX(NUM_CTX)
+  ) u_bank (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .ctx_tag_i         (ctx_tag),
+      .alive_i           (alive),
+      .inflight_i        (inflight_q),
+      .job_end_i         (job_end),
+      .b_drop_i          (b_drop),
+      .fire_i            (fire),
+      .fire_cmd_i        (fire_cmd),
+      .pick_ctx_i        (pick_ctx),
+      .admit_i           (adm_pend_q),
+      .admit_ctx_i       (adm_ctx_q),
+      .stage_ok_i        (stage_ok),
+      .stage_tag_i       (stage_tag),
+      .quiet_i           (quiet),
+      .b_valid_o         (b_valid_q),
+      .b_tag_o           (b_tag_q),
+      .b_alive_o         (b_alive),
+      .take_pend_o       (take_pend_q),
+      .take_tag_o        (take_tag_q),
+      .drain_o           (drain_q),
+      .drain_tag_o       (drain_tag_q),
+      .rest_o            (rest_q),
+      .rest_tag_o        (rest_tag_q),
+      .hold_o            (hold_q),
+      .hold_tag_o        (hold_tag_q),
+      .saved_o           (saved_q),
+      .s_busy_o          (s_busy),
+      .restore_valid_o   (restore_valid_o),
+      .restore_tag_o     (restore_tag_o),
+      .s_cancel_drain_o  (s_cancel_drain_o),
+      .s_cancel_restore_o(s_cancel_restore_o),
+      .s_loaded_i        (s_loaded_i),
+      .s_loaded_tag_i    (s_loaded_tag_i),
+      .drain_done_i      (drain_done_i),
+      .restore_done_i    (restore_done_i)
+  );
 
   // ---------------------------------------------------------------------------
   // Context release
   // ---------------------------------------------------------------------------
-  // A finished context is freed once its status has left and neither bank S
-  // nor a pending take of B still names its job.
+  // A finished context is freed once its status has left, its last pass has
+  // returned and bank S no longer names its job
   logic [NUM_CTX-1:0] free_now;
 
   for (genvar c = 0; c < NUM_CTX; c++) begin : g_free
-    logic s_names_this;
-
-    assign s_names_this = (take_pend_q && take_tag_q == ctx_q[c].tag)
-                       || (drain_q && drain_tag_q == ctx_q[c].tag)
-                       || (rest_q && rest_tag_q == ctx_q[c].tag)
-                       || (hold_q && hold_tag_q == ctx_q[c].tag);
-    assign free_now[c]  = is_done[c] && (release_pend_q[c] || release_hit[c])
-                          && !s_names_this && !s_cancel_q && !cancel_d;
+    assign free_now[c] = is_done[c] && (release_pend_q[c] || release_hit[c]) && !inflight_q[c]
+                         && !s_busy[c];
   end
 
   // ---------------------------------------------------------------------------
@@ -811,11 +738,12 @@ module qld_sched
     chase_d        = chase_q;
     gave_up_d      = gave_up_q;
     discard_d      = discard_q;
+    abort_d        = abort_q;
     occupied_d     = occupied_q | first_slot;
 
     for (int c = 0; c < NUM_CTX; c++) begin
-      if (adm_pend_q && adm_ctx_q == CTX_W'(c)) begin
-        ctx_d[c].state      = CTX_LOADING;
+      if (adm_hit[c]) begin
+        ctx_d[c].state      = adm_record ? CTX_DONE : CTX_LOADING;
         ctx_d[c].tag        = adm_tag;
         ctx_d[c].job        = adm_desc.job;
         ctx_d[c].queue      = adm_desc.queue;
@@ -825,11 +753,12 @@ module qld_sched
         ctx_d[c].latency    = adm_latency_q;
         ctx_d[c].iter_cap   = adm_desc.iter_cap;
         ctx_d[c].pass       = '0;
-        ctx_d[c].result     = RES_CORRECTED;
-        ctx_d[c].reason     = REASON_NONE;
+        ctx_d[c].result     = adm_record ? RES_ABORTED : RES_CORRECTED;
+        ctx_d[c].reason     = adm_record ? adm_reason : REASON_NONE;
         ctx_d[c].flips      = '0;
         ctx_d[c].syn_weight = '0;
         gave_up_d[c]        = 1'b0;
+        abort_d[c]          = 1'b0;
       end
 
       if (abandon_hit[c]) begin
@@ -850,7 +779,8 @@ module qld_sched
         ctx_d[c].syn_weight = pass_result_i.syn_weight;
         if (end_now[c]) begin
           ctx_d[c].state  = CTX_DONE;
-          ctx_d[c].result = syn_zero ? RES_CORRECTED : RES_UNCORRECTABLE;
+          ctx_d[c].result = syn_zero ? RES_CORRECTED
+                          : at_cap_q[c] ? RES_UNCORRECTABLE : RES_STALLED;
           ctx_d[c].reason = REASON_NONE;
           occupied_d[c]   = 1'b0;
         end else begin
@@ -858,7 +788,7 @@ module qld_sched
         end
       end
 
-      if (fire && pick_ctx == CTX_W'(c)) begin
+      if (fire_hit[c]) begin
         inflight_d[c] = 1'b1;
         if (fire_cmd.chase) begin
           chase_d[c] = 1'b1;
@@ -872,6 +802,46 @@ module qld_sched
         chase_d[c]     = 1'b0;
       end
 
+      // A failed load ends the job. A chased pass still in the pipeline runs
+      // out on the columns the loader marks written, and its result is void.
+      if (load_stop[c]) begin
+        ctx_d[c].state  = CTX_DONE;
+        ctx_d[c].result = RES_ABORTED;
+        ctx_d[c].reason = load_end_reason_i;
+        if (pass_busy[c]) begin
+          discard_d[c] = 1'b1;
+        end else begin
+          occupied_d[c] = 1'b0;
+        end
+      end
+
+      if (abort_now[c]) begin
+        ctx_d[c].state = CTX_DONE;
+        occupied_d[c]  = 1'b0;
+      end
+
+      if (abort_hit[c] && !job_end[c] && !is_done[c]) begin
+        abort_d[c] = 1'b1;
+      end
+
+      // Every job of an aborted queue ends ABORTED, except one whose output
+      // packet has started
+      if ((abort_end[c] && (end_now[c] || abort_now[c] || load_stop[c]))
+          || (abort_hit[c] && is_done[c] && !out_started_i[c])) begin
+        ctx_d[c].state      = CTX_DONE;
+        ctx_d[c].result     = RES_ABORTED;
+        ctx_d[c].reason     = REASON_ABORT;
+        ctx_d[c].pass       = '0;
+        ctx_d[c].flips      = '0;
+        ctx_d[c].syn_weight = '0;
+      end
+
+      if (load_stop[c] && !abort_end[c]) begin
+        ctx_d[c].pass       = '0;
+        ctx_d[c].flips      = '0;
+        ctx_d[c].syn_weight = '0;
+      end
+
       if (release_hit[c]) begin
         release_pend_d[c] = 1'b1;
       end
@@ -879,6 +849,7 @@ module qld_sched
       if (free_now[c]) begin
         ctx_d[c].state    = CTX_FREE;
         release_pend_d[c] = 1'b0;
+        abort_d[c]        = 1'b0;
       end
     end
   end
@@ -894,6 +865,7 @@ module qld_sched
       chase_q        <= '0;
       gave_up_q      <= '0;
       discard_q      <= '0;
+      abort_q        <= '0;
       occupied_q     <= '0;
       at_cap_q       <= '1;
     end else begin
@@ -906,9 +878,69 @@ module qld_sched
       chase_q        <= chase_d;
       gave_up_q      <= gave_up_d;
       discard_q      <= discard_d;
+      abort_q        <= abort_d;
       occupied_q     <= occupied_d;
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // Stall stop
+  // ---------------------------------------------------------------------------
+  // Pass 0 sets the minimum. Each later pass either sets a new, strictly
+  // lower minimum or adds one to the count of passes without gain.
+  logic [NUM_CTX-1:0][STALL_W-1:0] no_gain_d;
+
+  always_comb begin
+    no_gain_d = no_gain_q;
+    for (int c = 0; c < NUM_CTX; c++) begin
+      if (decide_hit[c]) begin
+        if (ctx_q[c].pass == '0 || weight_fell[c]) begin
+          no_gain_d[c] = '0;
+        end else if (no_gain_q[c] != '1) begin
+          no_gain_d[c] = no_gain_q[c] + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      min_weight_q <= '0;
+      no_gain_q    <= '0;
+      stall_due_q  <= '0;
+    end else begin
+      no_gain_q <= no_gain_d;
+      for (int c = 0; c < NUM_CTX; c++) begin
+        if (decide_hit[c] && (ctx_q[c].pass == '0 || weight_fell[c])) begin
+          min_weight_q[c] <= pass_result_i.syn_weight;
+        end
+        stall_due_q[c] <= (sched_cfg_i.stall_passes != '0)
+                          && ({1'b0, no_gain_d[c]} + 1'b1 >= {1'b0, sched_cfg_i.stall_passes});
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Code slots in use
+  // ---------------------------------------------------------------------------
+  logic [CODE_SLOTS-1:0] code_busy_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      code_busy_q <= '0;
+    end else begin
+      for (int k = 0; k < CODE_SLOTS; k++) begin
+        code_busy_q[k] <= 1'b0;
+        for (int c = 0; c < NUM_CTX; c++) begin
+          if (ctx_d[c].state != CTX_FREE && ctx_d[c].code == 1'(k)) begin
+            code_busy_q[k] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  assign code_busy_o = code_busy_q;
 
   // ---------------------------------------------------------------------------
   // Unused fields
@@ -928,9 +960,10 @@ module qld_sched
   logic [NUM_CTX-1:0] admit_hot;
   logic [NUM_CTX-1:0] cand_one;
   logic [NUM_CTX-1:0][3:0] cand_kinds;
-  logic [NUM_CTX-1:0] hold_apart;
   logic [NUM_CTX-1:0] chase_state;
   logic [NUM_CTX-1:0] hold_only;
+  logic [NUM_CTX-1:0] abort_state;
+  logic [NUM_CTX-1:0] code_held;
 
   for (genvar c = 0; c < NUM_CTX; c++) begin : g_check
     // A decided, decoding context always has its newest state somewhere
@@ -944,7 +977,8 @@ module qld_sched
                              || (drain_q && drain_tag_q.ctx == CTX_W'(c))
                              || (rest_q && rest_tag_q.ctx == CTX_W'(c))
                              || (hold_q && hold_tag_q.ctx == CTX_W'(c))
-                             || inflight_q[c] || occupied_q[c] || chase_q[c] || discard_q[c]);
+                             || inflight_q[c] || occupied_q[c] || chase_q[c] || discard_q[c]
+                             || abort_q[c]);
     assign tag_ok[c] = (ctx_q[c].tag.ctx == CTX_W'(c));
     assign cap_now[c] = (ctx_q[c].pass == ctx_q[c].iter_cap);
     assign pick_hot[c] = (pick_ctx == CTX_W'(c));
@@ -953,10 +987,13 @@ module qld_sched
     assign cand_one[c] = (cand_kinds[c] & (cand_kinds[c] - 1'b1)) == '0;
     // A held context is the only one that may start
     assign hold_only[c] = !(fire && pick_hot[c] && held != '0) || held[c];
-    assign hold_apart[c] = !(hold_q && hold_tag_q == ctx_q[c].tag
-                             && b_valid_q && b_tag_q == ctx_q[c].tag);
     // A chase runs only in a loading context with a pass in flight
     assign chase_state[c] = !chase_q[c] || (is_loading[c] && inflight_q[c] && !discard_q[c]);
+    // An abort waits only on a load or a pass, and its job ends ABORTED
+    assign abort_state[c] = !abort_q[c] || is_loading[c] || (inflight_q[c] && !is_done[c])
+                         || (is_done[c] && ctx_q[c].result == RES_ABORTED
+                             && ctx_q[c].reason == REASON_ABORT);
+    assign code_held[c] = is_free[c] || code_busy_q[ctx_q[c].code];
   end
 
   `QLD_ASSERT(a_tag_index, &tag_ok)
@@ -964,51 +1001,50 @@ module qld_sched
   `QLD_ASSERT(a_state_where, &where_ok)
   `QLD_ASSERT(a_free_clean, &free_clean)
   `QLD_ASSERT(a_cand_unique, &cand_one)
-  `QLD_ASSERT(a_hold_not_b, &hold_apart)
   `QLD_ASSERT(a_chase_state, &chase_state)
   `QLD_ASSERT(a_hold_only, &hold_only)
+  `QLD_ASSERT(a_abort_state, &abort_state)
+  `QLD_ASSERT(a_code_busy, &code_held)
   `QLD_ASSERT(a_one_pass, fire |-> (pick_hot & inflight_q & ~cont_now) == '0)
   `QLD_ASSERT(a_one_winner, $onehot0(pass_win) && ((cand != '0) == (pass_win != '0)))
   `QLD_ASSERT(a_one_queue, $onehot0(admit_win) && ((admit_cand != '0) == (admit_win != '0)))
   `QLD_ASSERT(a_pick_candidate, fire |-> (pick_hot & cand) != '0)
+  `QLD_ASSERT(a_pick_not_done, fire |-> (pick_hot & is_done) == '0)
   `QLD_ASSERT(a_decide_decoding, (decide_hit & ~is_decoding) == '0)
   `QLD_ASSERT(a_discard_idle, (discard_q & ~inflight_q) == '0)
+  `QLD_ASSERT(a_free_idle, (free_now & inflight_q) == '0)
   `QLD_ASSERT(a_abandon_known_ctx, abandon_valid_i |-> |abandon_hit)
   `QLD_ASSERT(a_release_done, (release_hit & ~is_done) == '0)
   `QLD_ASSERT(a_start_ready, pass_start_o |-> seq_ready_i)
   `QLD_ASSERT(a_result_known_ctx, pass_result_valid_i |-> |result_hit)
-  `QLD_ASSERT(a_load_known_ctx, load_done_i |-> |load_hit)
-  `QLD_ASSERT(a_loaded_expected, s_loaded_i |-> take_pend_q && s_loaded_tag_i == take_tag_q)
-  `QLD_ASSERT(a_drain_expected, drain_done_i |-> drain_q || s_cancel_q)
-  `QLD_ASSERT(a_restore_expected, restore_done_i |-> rest_q || s_cancel_q)
-  `QLD_ASSERT(a_take_s_free, fire && fire_cmd.s_take_b |-> !drain_q && !rest_q && !take_pend_q)
-  `QLD_ASSERT(a_fsrc_s_clean,
-              fire && fire_cmd.f_src == FSRC_S |-> hold_q && hold_tag_q == fire_cmd.tag)
+  `QLD_ASSERT(a_load_known_ctx, load_end_valid_i |-> |load_hit)
   `QLD_ASSERT(a_chase_hard, fire && fire_cmd.chase |-> fire_cmd.pass == '0)
-  `QLD_ASSERT(a_restore_not_drain, restore_go |-> !(drain_q && drain_tag_q == stage_tag))
-  `QLD_ASSERT(a_restore_idle, restore_go |-> !rest_q && !take_pend_q)
-  `QLD_ASSERT(a_cancel_no_restore, cancel_d |-> !rest_q)
-  `QLD_ASSERT(a_hold_alone, hold_q |-> !drain_q && !rest_q)
-  `QLD_ASSERT(a_cancel_alone, !(s_cancel_o && restore_valid_o))
   `QLD_ASSERT(a_pop_valid, (head_pop_o & ~head_valid_i) == '0)
-  `QLD_ASSERT(a_admit_free, admit_valid_o |-> (admit_hot & ~is_free) == '0)
-  `QLD_ASSERT(a_admit_class, admit_valid_o |-> adm_latency_q || !admit_hot[RESERVED])
+  `QLD_ASSERT(a_admit_free, adm_pend_q |-> (admit_hot & ~is_free) == '0)
+  `QLD_ASSERT(a_admit_class, adm_pend_q |-> adm_latency_q || !admit_hot[RESERVED])
+  `QLD_ASSERT(a_record_no_load, adm_pend_q && adm_record |=> !sreq_valid_o)
   `QLD_ASSERT(a_shared_found, |shared_free |-> shared_pick.found)
   `QLD_ASSERT(a_pick_found, fire |-> pass_pick.found)
   `QLD_ASSERT(a_admit_found, |admit_cand |-> queue_pick.found)
   `QLD_ASSERT(a_sreq_stable, sreq_valid_o && !sreq_ready_i |=> sreq_valid_o && $stable(sreq_o))
   `QLD_ASSERT(a_no_admit_over_sreq, admit_valid_o |-> !sreq_valid_o)
   `QLD_ASSERT_KNOWN(a_pass_start_known, pass_start_o)
-  `QLD_ASSERT_KNOWN(a_restore_known, restore_valid_o)
-  `QLD_ASSERT_KNOWN(a_cancel_known, s_cancel_o)
+  `QLD_ASSERT_KNOWN(a_code_busy_known, code_busy_o)
   `QLD_COVER(c_self_loop, fire && fire_cmd.f_src == FSRC_B)
   `QLD_COVER(c_from_s, fire && fire_cmd.f_src == FSRC_S)
   `QLD_COVER(c_take, fire && fire_cmd.s_take_b)
-  `QLD_COVER(c_overlap, restore_go && drain_q)
-  `QLD_COVER(c_cancel, s_cancel_o)
   `QLD_COVER(c_chase, fire && fire_cmd.chase)
   `QLD_COVER(c_chase_done, |(load_hit & chase_q))
   `QLD_COVER(c_chase_abandon, |abandon_hit)
   `QLD_COVER(c_latency_hold, held != '0 && cand_all != '0 && cand == '0)
+  `QLD_COVER(c_stall, |(end_now & stall_now & ~abort_end))
+  `QLD_COVER(c_load_failed, |(load_stop & ~abort_end))
+  `QLD_COVER(c_load_failed_chase, |(load_stop & chase_q))
+  `QLD_COVER(c_abort_at_once, |abort_now)
+  `QLD_COVER(c_abort_in_pass, |(abort_hit & pass_busy))
+  `QLD_COVER(c_abort_loading, |(abort_hit & is_loading))
+  `QLD_COVER(c_abort_done, |(abort_hit & is_done & ~out_started_i))
+  `QLD_COVER(c_abort_admit, adm_pend_q && adm_abort)
+  `QLD_COVER(c_record_head, adm_pend_q && adm_record_q)
 
 endmodule

@@ -83,8 +83,13 @@ module qld_top
   logic                                                      admit_valid;
   logic         [     CTX_W-1:0]                             admit_ctx;
   logic         [     TBL_W-1:0]                             admit_tbl;
-  logic                                                      load_done;
-  tag_t                                                      load_done_tag;
+  logic                                                      load_end_valid;
+  tag_t                                                      load_end_tag;
+  reason_e                                                   load_end_reason;
+  reason_e      [NUM_QUEUES-1:0]                             head_reason;
+  logic                                                      abort_valid;
+  logic         [   QUEUE_W-1:0]                             abort_queue;
+  logic         [CODE_SLOTS-1:0]                             code_busy;
   logic         [   NUM_CTX-1:0][      COL_W-1:0]            load_cols;
 
   logic                                                      pass_start;
@@ -101,7 +106,8 @@ module qld_top
   pass_result_t                                              pass_result;
   logic                                                      restore_valid;
   tag_t                                                      restore_tag;
-  logic                                                      s_cancel;
+  logic                                                      s_cancel_drain;
+  logic                                                      s_cancel_restore;
   logic                                                      s_loaded;
   tag_t                                                      s_loaded_tag;
   logic                                                      drain_done;
@@ -148,6 +154,7 @@ module qld_top
   tag_t                                                      hd_rd_tag;
   logic         [     COL_W-1:0]                             hd_rd_addr;
   logic         [         Z-1:0]                             hd_rdata;
+  logic         [   NUM_CTX-1:0]                             out_started;
   logic                                                      release_valid;
   logic         [     CTX_W-1:0]                             release_ctx;
 
@@ -220,11 +227,15 @@ module qld_top
       .head_valid_i       (head_valid),
       .head_desc_i        (head_desc),
       .head_seq_i         (head_seq),
+      .head_reason_i      (head_reason),
       .head_pop_o         (head_pop),
       .queue_cfg_i        (queue_cfg),
       .code_cfg_i         (code_cfg),
       .sched_cfg_i        (sched_cfg),
+      .abort_valid_i      (abort_valid),
+      .abort_queue_i      (abort_queue),
       .ctx_info_o         (ctx_info),
+      .code_busy_o        (code_busy),
       .admit_valid_o      (admit_valid),
       .admit_ctx_o        (admit_ctx),
       .admit_tbl_o        (admit_tbl),
@@ -232,8 +243,9 @@ module qld_top
       .sreq_ready_i       (sreq_ready_i),
       .sreq_o             (sreq_o),
       .load_cols_i        (load_cols),
-      .load_done_i        (load_done),
-      .load_done_tag_i    (load_done_tag),
+      .load_end_valid_i   (load_end_valid),
+      .load_end_tag_i     (load_end_tag),
+      .load_end_reason_i  (load_end_reason),
       .pass_start_o       (pass_start),
       .pass_cmd_o         (pass_cmd),
       .seq_ready_i        (seq_ready),
@@ -245,11 +257,13 @@ module qld_top
       .pass_result_i      (pass_result),
       .restore_valid_o    (restore_valid),
       .restore_tag_o      (restore_tag),
-      .s_cancel_o         (s_cancel),
+      .s_cancel_drain_o   (s_cancel_drain),
+      .s_cancel_restore_o (s_cancel_restore),
       .s_loaded_i         (s_loaded),
       .s_loaded_tag_i     (s_loaded_tag),
       .drain_done_i       (drain_done),
       .restore_done_i     (restore_done),
+      .out_started_i      (out_started),
       .release_valid_i    (release_valid),
       .release_ctx_i      (release_ctx),
       .perf_snapshot_i    (perf_snapshot),
@@ -286,9 +300,16 @@ module qld_top
       .chan_wr_data_o (chan_wr_data),
       .chan_wr_ready_i(chan_wr_ready),
       .load_cols_o    (load_cols),
-      .load_done_o    (load_done),
-      .load_done_tag_o(load_done_tag)
+      .load_done_o    (load_end_valid),
+      .load_done_tag_o(load_end_tag)
   );
+
+  // Until the loader reports failed loads and qld_intake drives descriptor
+  // reasons and queue abort, these nets hold their idle values
+  assign load_end_reason = REASON_NONE;
+  assign head_reason     = {NUM_QUEUES{REASON_NONE}};
+  assign abort_valid     = 1'b0;
+  assign abort_queue     = '0;
 
   qld_seq #(
       .NUM_CTX(NUM_CTX)
@@ -345,7 +366,7 @@ module qld_top
       .pass_result_o      (pass_result),
       .restore_valid_i    (restore_valid),
       .restore_tag_i      (restore_tag),
-      .s_cancel_i         (s_cancel),
+      .s_cancel_i         (s_cancel_drain || s_cancel_restore),
       .s_loaded_o         (s_loaded),
       .s_loaded_tag_o     (s_loaded_tag),
       .drain_done_o       (drain_done),
@@ -486,6 +507,7 @@ module qld_top
       .m_axis_tdata_o (m_axis_tdata_o),
       .m_axis_tuser_o (m_axis_tuser_o),
       .m_axis_tlast_o (m_axis_tlast_o),
+      .started_o      (out_started),
       .release_valid_o(release_valid),
       .release_ctx_o  (release_ctx)
   );

@@ -68,7 +68,11 @@ module sched_bench
   logic         [NUM_QUEUES-1:0]                head_valid;
   desc_t        [NUM_QUEUES-1:0]                head_desc;
   logic         [NUM_QUEUES-1:0][    SEQ_W-1:0] head_seq;
+  reason_e      [NUM_QUEUES-1:0]                head_reason;
   logic         [NUM_QUEUES-1:0]                head_pop;
+  logic                                         abort_valid;
+  logic         [   QUEUE_W-1:0]                abort_queue;
+  logic         [CODE_SLOTS-1:0]                code_busy;
   queue_cfg_t   [NUM_QUEUES-1:0]                queue_cfg;
   code_cfg_t    [CODE_SLOTS-1:0]                code_cfg;
   sched_cfg_t                                   sched_cfg;
@@ -80,8 +84,9 @@ module sched_bench
   logic                                         sreq_ready;
   sense_req_t                                   sreq;
   logic         [   NUM_CTX-1:0][    COL_W-1:0] load_cols;
-  logic                                         load_done;
-  tag_t                                         load_done_tag;
+  logic                                         load_end;
+  tag_t                                         load_end_tag;
+  reason_e                                      load_end_reason;
   logic                                         pass_start;
   pass_cmd_t                                    pass_cmd;
   logic                                         seq_ready;
@@ -93,11 +98,13 @@ module sched_bench
   pass_result_t                                 result;
   logic                                         restore_valid;
   tag_t                                         restore_tag;
-  logic                                         s_cancel;
+  logic                                         s_cancel_drain;
+  logic                                         s_cancel_restore;
   logic                                         s_loaded;
   tag_t                                         s_loaded_tag;
   logic                                         drain_done;
   logic                                         restore_done;
+  logic         [   NUM_CTX-1:0]                out_started;
   logic                                         release_valid;
   logic         [     CTX_W-1:0]                release_ctx;
   logic                                         perf_snapshot;
@@ -116,11 +123,15 @@ module sched_bench
       .head_valid_i       (head_valid),
       .head_desc_i        (head_desc),
       .head_seq_i         (head_seq),
+      .head_reason_i      (head_reason),
       .head_pop_o         (head_pop),
       .queue_cfg_i        (queue_cfg),
       .code_cfg_i         (code_cfg),
       .sched_cfg_i        (sched_cfg),
+      .abort_valid_i      (abort_valid),
+      .abort_queue_i      (abort_queue),
       .ctx_info_o         (ctx_info),
+      .code_busy_o        (code_busy),
       .admit_valid_o      (admit_valid),
       .admit_ctx_o        (admit_ctx),
       .admit_tbl_o        (admit_tbl),
@@ -128,8 +139,9 @@ module sched_bench
       .sreq_ready_i       (sreq_ready),
       .sreq_o             (sreq),
       .load_cols_i        (load_cols),
-      .load_done_i        (load_done),
-      .load_done_tag_i    (load_done_tag),
+      .load_end_valid_i   (load_end),
+      .load_end_tag_i     (load_end_tag),
+      .load_end_reason_i  (load_end_reason),
       .pass_start_o       (pass_start),
       .pass_cmd_o         (pass_cmd),
       .seq_ready_i        (seq_ready),
@@ -141,11 +153,13 @@ module sched_bench
       .pass_result_i      (result),
       .restore_valid_o    (restore_valid),
       .restore_tag_o      (restore_tag),
-      .s_cancel_o         (s_cancel),
+      .s_cancel_drain_o   (s_cancel_drain),
+      .s_cancel_restore_o (s_cancel_restore),
       .s_loaded_i         (s_loaded),
       .s_loaded_tag_i     (s_loaded_tag),
       .drain_done_i       (drain_done),
       .restore_done_i     (restore_done),
+      .out_started_i      (out_started),
       .release_valid_i    (release_valid),
       .release_ctx_i      (release_ctx),
       .perf_snapshot_i    (perf_snapshot),
