@@ -452,7 +452,9 @@ module qld_sched
       for (int q = 0; q < NUM_QUEUES; q++) begin
         if (queue_pick.index == QUEUE_W'(q) && head_reason_i[q] != REASON_NONE) begin
           adm_record_q <= 1'b1;
-          adm_reason_q <= head_reason_i[q];
+          if (!(abort_valid_i && abort_queue_i == QUEUE_W'(q))) begin
+            adm_reason_q <= head_reason_i[q];
+          end
         end
       end
     end
@@ -460,7 +462,7 @@ module qld_sched
 
   assign adm_abort  = abort_valid_i && (abort_queue_i == adm_queue_q);
   assign adm_record = adm_record_q || adm_abort;
-  assign adm_reason = adm_record_q ? adm_reason_q : REASON_ABORT;
+  assign adm_reason = adm_abort ? REASON_ABORT : adm_reason_q;
 
   assign admit_valid_o = adm_pend_q && !adm_record;
   assign admit_ctx_o   = adm_ctx_q;
@@ -524,7 +526,7 @@ module qld_sched
     assign cand_self[c] = is_decoding[c] && b_is_this && (!inflight_q[c] || cont_now[c]);
     assign cand_stage[c] = is_decoding[c] && !inflight_q[c] && hold_is_this && !take_pend_q;
     assign cand_new[c] = is_ready[c] && !inflight_q[c] && (!b_alive || s_free_for_take);
-    assign chase_ok[c]   = is_loading[c] && !inflight_q[c] && !gave_up_q[c]
+    assign chase_ok[c]   = is_loading[c] && !inflight_q[c] && !gave_up_q[c] && !abort_q[c]
                            && (ctx_q[c].sense == SENSE_HARD) && (load_cols_i[c] != '0)
                            && (!b_alive || s_free_for_take);
     assign cand_chase[c] = chase_ok[c] && ctx_q[c].latency;
@@ -683,7 +685,9 @@ module qld_sched
       .job_end_i         (job_end),
       .b_drop_i          (b_drop),
       .fire_i            (fire),
-      .fire_cmd_i        (fire_cmd),
+      .fire_tag_i        (fire_cmd.tag),
+      .fire_f_src_i      (fire_cmd.f_src),
+      .fire_take_b_i     (fire_cmd.s_take_b),
       .pick_ctx_i        (pick_ctx),
       .admit_i           (adm_pend_q),
       .admit_ctx_i       (adm_ctx_q),
@@ -945,9 +949,10 @@ module qld_sched
   // ---------------------------------------------------------------------------
   // Unused fields
   // ---------------------------------------------------------------------------
-  // Code-slot fields other than enable, cols and slots belong to other units
+  // Code-slot fields other than enable, cols and slots belong to other units.
+  // A free context is checked against the context field of the restore tag only.
   logic unused_fields;
-  assign unused_fields = ^{code_cfg_i};
+  assign unused_fields = ^{code_cfg_i, rest_tag_q.gen};
 
   // ---------------------------------------------------------------------------
   // Checks

@@ -21,7 +21,9 @@ module qld_sched_bank
 
     // Pass start, admission and staging
     input logic             fire_i,
-    input pass_cmd_t        fire_cmd_i,
+    input tag_t             fire_tag_i,
+    input fsrc_e            fire_f_src_i,
+    input logic             fire_take_b_i,
     input logic [CTX_W-1:0] pick_ctx_i,
     input logic             admit_i,
     input logic [CTX_W-1:0] admit_ctx_i,
@@ -236,15 +238,15 @@ module qld_sched_bank
 
     // Pass start
     if (fire_i) begin
-      if (fire_cmd_i.f_src == FSRC_S) begin
+      if (fire_f_src_i == FSRC_S) begin
         hold_d = 1'b0;
       end
-      if (fire_cmd_i.s_take_b) begin
+      if (fire_take_b_i) begin
         take_pend_d = 1'b1;
         take_tag_d  = b_tag_q;
       end
       b_valid_d = 1'b1;
-      b_tag_d   = fire_cmd_i.tag;
+      b_tag_d   = fire_tag_i;
       for (int c = 0; c < NUM_CTX; c++) begin
         if (pick_ctx_i == CTX_W'(c)) begin
           saved_d[c] = 1'b0;
@@ -323,9 +325,9 @@ module qld_sched_bank
   `QLD_ASSERT(a_loaded_expected, s_loaded_i |-> take_pend_q && s_loaded_tag_i == take_tag_q)
   `QLD_ASSERT(a_drain_expected, drain_done_i |-> drain_q || cancel_drain_q)
   `QLD_ASSERT(a_restore_expected, restore_done_i |-> rest_q || cancel_restore_q)
-  `QLD_ASSERT(a_take_s_free, fire_i && fire_cmd_i.s_take_b |-> !drain_q && !rest_q && !take_pend_q)
+  `QLD_ASSERT(a_take_s_free, fire_i && fire_take_b_i |-> !drain_q && !rest_q && !take_pend_q)
   `QLD_ASSERT(a_fsrc_s_clean,
-              fire_i && fire_cmd_i.f_src == FSRC_S |-> hold_q && hold_tag_q == fire_cmd_i.tag)
+              fire_i && fire_f_src_i == FSRC_S |-> hold_q && hold_tag_q == fire_tag_i)
   `QLD_ASSERT(a_restore_not_drain, restore_go |-> !(drain_q && drain_tag_q == stage_tag_i))
   `QLD_ASSERT(a_restore_idle, restore_go |-> !rest_q && !take_pend_q)
   `QLD_ASSERT(a_restore_not_cancelled, restore_go |-> !cancel_restore_d)

@@ -15,13 +15,19 @@ module sched_bench
     parameter int              DEPTH        = 0,
     parameter int              CHUNKS       = 6,
     parameter int              PAUSE_PCT    = 2,
-    parameter int              ARRIVE_PPM   = 20000
+    parameter int              ARRIVE_PPM   = 20000,
+    parameter int              STALL        = 0,
+    parameter int              SOFT_PCT     = 0,
+    parameter int              BAD_PPM      = 0,
+    parameter int              FAIL_PPM     = 0,
+    parameter int              ABORT_PPM    = 0
 ) (
     input  logic clk_i,
     input  logic rst_ni,
     output logic done_o,
     output int   passed_o,
-    output int   failed_o
+    output int   failed_o,
+    output int   abort_seen_o[10]
 );
 
   // Bench integers are wider than the fields they fill, and only some fields
@@ -42,24 +48,34 @@ module sched_bench
   localparam int KEY_MIN = -32768;
   localparam int NO_VERSION = -1;
   localparam int VOID_VERSION = -2;
+  localparam int WEIGHTS = 9;
 
   typedef struct {
-    int   queue;
-    int   id;
-    bit   latency;
-    int   code;
-    int   iter_cap;
-    int   correct_at;
-    int   seq;
-    int   ctx;
-    tag_t tag;
-    bit   admitted;
-    bit   done;
-    bit   gave_up;
-    int   next_pass;
-    int   decided;
-    int   final_flips;
-    int   final_syn;
+    int      queue;
+    int      id;
+    bit      latency;
+    int      code;
+    int      sense;
+    int      iter_cap;
+    int      seq;
+    int      ctx;
+    tag_t    tag;
+    bit      admitted;
+    bit      done;
+    bit      released;
+    bit      gave_up;
+    int      next_pass;
+    int      decided;
+    int      final_flips;
+    int      final_syn;
+    reason_e head_reason;
+    bit      marked;
+    bit      aborted;
+    int      abort_cycle;
+    reason_e fail;
+    int      fail_after;
+    bit      stopped;
+    int      stop_cycle;
   } job_t;
 
   // ---------------------------------------------------------------------------
@@ -246,6 +262,18 @@ module sched_bench
   int         written           [   NUM_CTX];
   bit         done_sent         [   NUM_CTX];
   tag_t       done_fifo         [         $];
+  reason_e    done_reason       [         $];
+
+  // Syndrome weight of every pass of every job, WEIGHTS entries a job
+  int         weight_tab        [         $];
+
+  // Output model: when each finished context starts its packet
+  int         start_at          [   NUM_CTX];
+  int         due_at            [   NUM_CTX];
+  int         clear_at          [   NUM_CTX];
+  int         abort_queue_now;
+  int         close_ctx;
+  int         admit_cycle       [   NUM_CTX];
 
   // Sequencer model
   bit         sq_active;
@@ -331,6 +359,21 @@ module sched_bench
   int         seen_latency_pick;
   int         seen_from_s;
   int         seen_hold;
+  int         seen_stall;
+  int         seen_soft;
+  int         seen_bad;
+  int         seen_fail;
+  int         seen_fail_chase;
+  int         seen_abort_fifo;
+  int         seen_abort_admit;
+  int         seen_abort_loading;
+  int         seen_abort_ready;
+  int         seen_abort_staged;
+  int         seen_abort_draining;
+  int         seen_abort_restoring;
+  int         seen_abort_flight;
+  int         seen_abort_done;
+  int         seen_abort_sent;
   int         expect_self_at;
   tag_t       expect_self_tag;
   bit         hist_held         [   HISTORY] [   NUM_CTX];
@@ -348,8 +391,48 @@ module sched_bench
     return job * 256 + pass;
   endfunction
 
+  function automatic int weight_at(int job, int pass);
+    return weight_tab[job*WEIGHTS+pass];
+  endfunction
+
+  // Termination rule, written out independently: CORRECTED at weight 0, then
+  // UNCORRECTABLE at the cap, then STALLED after STALL passes with no new
+  // minimum
+  function automatic int final_at(int job);
+    int lowest;
+    int since;
+    lowest = weight_at(job, 0);
+    since  = 0;
+    for (int p = 0; p < WEIGHTS; p++) begin
+      if (p > 0) begin
+        if (weight_at(job, p) < lowest) begin
+          lowest = weight_at(job, p);
+          since  = 0;
+        end else begin
+          since++;
+        end
+      end
+      if (weight_at(job, p) == 0 || p == jobs[job].iter_cap) return p;
+      if (STALL != 0 && since >= STALL) return p;
+    end
+    return WEIGHTS - 1;
+  endfunction
+
+  function automatic result_e final_result(int job);
+    int p;
+    p = final_at(job);
+    if (weight_at(job, p) == 0) return RES_CORRECTED;
+    if (p == jobs[job].iter_cap) return RES_UNCORRECTABLE;
+    return RES_STALLED;
+  endfunction
+
   function automatic bit final_pass(int job, int pass);
-    return pass == jobs[job].correct_at || pass == jobs[job].iter_cap;
+    return pass == final_at(job);
+  endfunction
+
+  // A job that never decodes to its own end
+  function automatic bit cut_short(int job);
+    return jobs[job].aborted || jobs[job].head_reason != REASON_NONE || jobs[job].stopped;
   endfunction
 
   // State of a pass is needed while its job may run the next pass from it
@@ -359,10 +442,8 @@ module sched_bench
     if (ver < 0) return 1'b0;
     job  = ver / 256;
     pass = ver % 256;
-    return !jobs[job].done && jobs[job].next_pass == pass + 1 && jobs[job].decided <= pass + 1
-        && !final_pass(
-        job, pass
-    );
+    return !jobs[job].done && !cut_short(job) && jobs[job].next_pass == pass + 1
+        && jobs[job].decided <= pass + 1 && !final_pass(job, pass);
   endfunction
 
   function automatic bit kept_elsewhere(int ver, int except);
@@ -419,6 +500,20 @@ module sched_bench
         (longint'(1) << 20) : 0) + longint'(key);
   endfunction
 
+  // Weights fall by a few checks a pass, sometimes rise, and reach zero at a
+  // random pass, so every termination rule is met
+  task automatic push_weights();
+    int weight;
+    int zero_at;
+    weight  = between(4, 40);
+    zero_at = between(0, WEIGHTS + 2);
+    for (int p = 0; p < WEIGHTS; p++) begin
+      weight_tab.push_back(p == zero_at ? 0 : weight);
+      weight = weight + between(-4, 2);
+      if (weight < 1) weight = 1;
+    end
+  endtask
+
   // ---------------------------------------------------------------------------
   // Reset of the models
   // ---------------------------------------------------------------------------
@@ -440,6 +535,9 @@ module sched_bench
       done_sent[c]    = 1'b0;
       save_version[c] = NO_VERSION;
       ref_occupied[c] = 1'b0;
+      start_at[c]      = -1;
+      due_at[c]        = -1;
+      clear_at[c]      = -1;
     end
     for (int r = 0; r < PERF_REGS; r++) ref_count[r] = 0;
     for (int h = 0; h < HISTORY; h++) begin
@@ -448,6 +546,7 @@ module sched_bench
       job_hist[h]  = -1;
     end
     done_fifo.delete();
+    done_reason.delete();
     pop_queue = -1;
     for (int c = 0; c < NUM_CTX; c++) void_pending[c] = 1'b0;
     sq_active         = 1'b0;
@@ -497,6 +596,21 @@ module sched_bench
     seen_latency_pick = 0;
     seen_from_s       = 0;
     seen_hold         = 0;
+    seen_stall           = 0;
+    seen_soft            = 0;
+    seen_bad             = 0;
+    seen_fail            = 0;
+    seen_fail_chase      = 0;
+    seen_abort_fifo      = 0;
+    seen_abort_admit     = 0;
+    seen_abort_loading   = 0;
+    seen_abort_ready     = 0;
+    seen_abort_staged    = 0;
+    seen_abort_draining  = 0;
+    seen_abort_restoring = 0;
+    seen_abort_flight    = 0;
+    seen_abort_done      = 0;
+    seen_abort_sent      = 0;
     expect_self_at    = -1;
   endtask
 
@@ -507,10 +621,15 @@ module sched_bench
     head_valid     = '0;
     head_desc      = '0;
     head_seq       = '0;
+    head_reason    = '{default: REASON_NONE};
+    abort_valid    = 1'b0;
+    abort_queue    = '0;
     sreq_ready     = 1'b0;
     load_cols      = '0;
-    load_done      = 1'b0;
-    load_done_tag  = '0;
+    load_end        = 1'b0;
+    load_end_tag    = '0;
+    load_end_reason = REASON_NONE;
+    out_started     = '0;
     seq_ready      = 1'b1;
     seq_ready_next = 1'b1;
     slot           = '0;
@@ -548,6 +667,8 @@ module sched_bench
     sched_cfg.quantum      = QUANTUM_W'(QUANTUM);
     sched_cfg.bucket_rate  = TOKEN_W'(RATE);
     sched_cfg.bucket_depth = TOKEN_W'(DEPTH);
+    sched_cfg.stall_passes = STALL_W'(STALL);
+    sched_cfg.load_timeout = TIMEOUT_W'(65536);
 
     passed                 = 0;
     failed                 = 0;
@@ -578,6 +699,12 @@ module sched_bench
     int h;
     h = cycle % HISTORY;
 
+    // admit_valid_o follows abort_valid_i within the cycle, so the abort is
+    // driven first and the outputs are sampled a moment later
+    drive_output();
+    drive_abort();
+    #1ps;
+
     observe_admission();
     observe_done();
     observe_release();
@@ -590,6 +717,15 @@ module sched_bench
     drive_bank_s(h);
     track_occupancy();
     check_accounting(h);
+    if (abort_queue_now >= 0) begin
+      foreach (fifo[abort_queue_now][i]) begin
+        if (!jobs[fifo[abort_queue_now][i]].aborted) begin
+          jobs[fifo[abort_queue_now][i]].aborted     = 1'b1;
+          jobs[fifo[abort_queue_now][i]].abort_cycle = cycle;
+        end
+        jobs[fifo[abort_queue_now][i]].marked = 1'b1;
+      end
+    end
     if (pop_queue >= 0) begin
       void'(fifo[pop_queue].pop_front());
       pop_queue = -1;
@@ -623,11 +759,18 @@ module sched_bench
         popped = q;
       end
     end
-    check(pops == (admit_valid ? 1 : 0), "head pop does not match admission");
-    if (!admit_valid || popped < 0) return;
+    check(pops <= 1, "more than one head popped");
+    if (popped < 0) begin
+      check(!admit_valid, "admission without a head pop");
+      return;
+    end
 
     job = fifo[popped][0];
     pop_queue = popped;
+    check(admit_valid == !(jobs[job].head_reason != REASON_NONE || jobs[job].aborted), $sformatf(
+          "admission of job %0d (reason %0d, aborted %0d) with admit_valid %0d", job,
+          jobs[job].head_reason, jobs[job].aborted, admit_valid));
+    seen_bad += (jobs[job].head_reason != REASON_NONE);
     c = int'(admit_ctx);
     check(c < NUM_CTX && ctx_job[c] < 0 && ctx_info[c].state == CTX_FREE, $sformatf(
           "admission into context %0d, which is not free", c));
@@ -662,6 +805,7 @@ module sched_bench
     end
 
     ctx_job[c]         = job;
+    admit_cycle[c]     = cycle;
     jobs[job].ctx      = c;
     jobs[job].admitted = 1'b1;
     jobs[job].tag.ctx  = CTX_W'(c);
@@ -670,6 +814,10 @@ module sched_bench
     written[c]         = 0;
     done_sent[c]       = 1'b0;
     release_at[c]      = -1;
+    start_at[c]        = -1;
+    due_at[c]          = -1;
+    clear_at[c]        = -1;
+    if (jobs[job].head_reason != REASON_NONE || jobs[job].aborted) due_at[c] = cycle + 1;
   endtask
 
   task automatic observe_sreq();
@@ -683,11 +831,20 @@ module sched_bench
     check(
         sreq.tag == jobs[job].tag && sreq.job == JOB_W'(jobs[job].id)
           && sreq.queue == QUEUE_W'(jobs[job].queue) && sreq.latency == jobs[job].latency
-          && sreq.cols == COL_W'(code_slots[jobs[job].code]) && sreq.planes_m1 == '0,
+          && sreq.cols == COL_W'(code_slots[jobs[job].code])
+          && sreq.planes_m1 == PLANE_W'(jobs[job].sense),
         $sformatf("sense request fields wrong for job %0d", job));
+    check(jobs[job].head_reason == REASON_NONE && !(jobs[job].aborted
+          && jobs[job].abort_cycle <= admit_cycle[c]), $sformatf(
+          "sense request for job %0d, which completes without a load", job));
     loading[c]    = 1'b1;
     load_start[c] = cycle + between(1, 20);
     load_next[c]  = load_start[c];
+    seen_soft += (jobs[job].sense != 0);
+    if (chance_ppm((jobs[job].latency && jobs[job].sense == 0) ? 4 * FAIL_PPM : FAIL_PPM)) begin
+      jobs[job].fail       = chance_ppm(500000) ? REASON_INPUT : REASON_TIMEOUT;
+      jobs[job].fail_after = below(code_slots[jobs[job].code]);
+    end
   endtask
 
   // ---------------------------------------------------------------------------
@@ -695,41 +852,183 @@ module sched_bench
   // ---------------------------------------------------------------------------
   task automatic observe_done();
     int job;
-    int final_at;
     for (int c = 0; c < NUM_CTX; c++) begin
       job = ctx_job[c];
+      if (due_at[c] == cycle) begin
+        check(ctx_info[c].state == CTX_DONE || (pass_start && job >= 0
+              && pass_cmd.tag == jobs[job].tag), $sformatf(
+              "job %0d in context %0d did not end in the cycle after its abort or load end",
+              job, c));
+        due_at[c] = -1;
+      end
       if (job < 0 || ctx_info[c].state != CTX_DONE || jobs[job].done) continue;
       jobs[job].done = 1'b1;
-      jobs_done++;
-      final_at = (jobs[job].correct_at <= jobs[job].iter_cap) ? jobs[job].correct_at
-                                                              : jobs[job].iter_cap;
-      check(int'(ctx_info[c].pass) == final_at && jobs[job].decided == final_at + 1, $sformatf(
-            "job %0d ended after pass %0d, expected %0d", job, ctx_info[c].pass, final_at));
-      check(
-          ctx_info[c].result == ((jobs[job].correct_at <= jobs[job].iter_cap) ?
-                                   RES_CORRECTED : RES_UNCORRECTABLE),
-          $sformatf("job %0d result %0d wrong", job, ctx_info[c].result));
-      check(
-          int'(ctx_info[c].flips) == jobs[job].final_flips
-            && int'(ctx_info[c].syn_weight) == jobs[job].final_syn,
-          $sformatf("job %0d flips or weight not of its final pass", job));
-      release_at[c] = cycle + (chance_ppm(100000) ? between(60, 300) : between(1, 12));
+      if (!cut_short(job)) begin
+        check(jobs[job].decided == final_at(job) + 1, $sformatf(
+              "job %0d ended before the decision of pass %0d", job, final_at(job)));
+      end
+      start_at[c]   = cycle + (chance_ppm(100000) ? between(60, 300) : between(1, 12));
+      release_at[c] = start_at[c] + between(1, 20);
+    end
+  endtask
+
+  // The record is final once the packet has started, so it is checked when
+  // the context is released
+  task automatic check_record(int c, int job);
+    result_e want_result;
+    reason_e want_reason;
+    int      pass;
+    int      flips;
+    int      syn;
+    pass  = 0;
+    flips = 0;
+    syn   = 0;
+    if (jobs[job].aborted) begin
+      want_result = RES_ABORTED;
+      want_reason = REASON_ABORT;
+    end else if (jobs[job].head_reason != REASON_NONE) begin
+      want_result = RES_ABORTED;
+      want_reason = jobs[job].head_reason;
+    end else if (jobs[job].stopped) begin
+      want_result = RES_ABORTED;
+      want_reason = jobs[job].fail;
+    end else begin
+      want_result = final_result(job);
+      want_reason = REASON_NONE;
+      pass   = final_at(job);
+      flips  = jobs[job].final_flips;
+      syn    = jobs[job].final_syn;
+      seen_stall += (want_result == RES_STALLED);
+    end
+    check(
+        ctx_info[c].result == want_result && ctx_info[c].reason == want_reason
+          && int'(ctx_info[c].pass) == pass && int'(ctx_info[c].flips) == flips
+          && int'(ctx_info[c].syn_weight) == syn,
+        $sformatf(
+        "job %0d record %0d reason %0d pass %0d flips %0d weight %0d, expected %0d %0d %0d %0d %0d",
+        job,
+        ctx_info[c].result,
+        ctx_info[c].reason,
+        ctx_info[c].pass,
+        ctx_info[c].flips,
+        ctx_info[c].syn_weight,
+        want_result,
+        want_reason,
+        pass,
+        flips,
+        syn
+        ));
+  endtask
+
+  task automatic drive_output();
+    for (int c = 0; c < NUM_CTX; c++) begin
+      out_started[c] = ctx_job[c] >= 0 && start_at[c] >= 0 && cycle >= start_at[c];
     end
   endtask
 
   task automatic observe_release();
+    bit busy[CODE_SLOTS];
     release_valid = 1'b0;
     for (int c = 0; c < NUM_CTX; c++) begin
       if (ctx_job[c] >= 0 && jobs[ctx_job[c]].done && ctx_info[c].state == CTX_FREE) begin
-        ctx_job[c] = -1;
+        ctx_job[c]  = -1;
+        start_at[c] = -1;
       end
     end
     for (int c = 0; c < NUM_CTX; c++) begin
       if (release_at[c] >= 0 && cycle >= release_at[c] && !release_valid) begin
+        check(ctx_info[c].state == CTX_DONE, $sformatf("context %0d left DONE unreleased", c));
+        check_record(c, ctx_job[c]);
+        check(!jobs[ctx_job[c]].released, "job released twice");
+        jobs[ctx_job[c]].released = 1'b1;
+        jobs_done++;
         release_valid = 1'b1;
         release_ctx   = CTX_W'(c);
         release_at[c] = -1;
       end
+    end
+
+    // A code slot is busy from the cycle after the pop until the context is free
+    for (int k = 0; k < CODE_SLOTS; k++) busy[k] = 1'b0;
+    for (int c = 0; c < NUM_CTX; c++) begin
+      if (ctx_job[c] >= 0 && admit_cycle[c] < cycle) busy[jobs[ctx_job[c]].code] = 1'b1;
+    end
+    for (int k = 0; k < CODE_SLOTS; k++) begin
+      check(code_busy[k] == busy[k], $sformatf("code slot %0d busy %0d, expected %0d", k,
+                                                code_busy[k], busy[k]));
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Queue abort
+  // ---------------------------------------------------------------------------
+  // A random queue now and then, and more often the queue of a context that
+  // S is draining, restoring or holding, so every case is reached
+  task automatic drive_abort();
+    int  q;
+    int  job;
+    bit  flight;
+    bit  s_case;
+    abort_valid     = 1'b0;
+    abort_queue_now = -1;
+    if (!arrivals_open || ABORT_PPM == 0) return;
+    q = -1;
+    for (int c = 0; c < NUM_CTX; c++) begin
+      job = ctx_job[c];
+      if (job < 0 || jobs[job].aborted) continue;
+      s_case = ctx_info[c].state == CTX_DECODING && ((cd_active && cd_tag == jobs[job].tag)
+          || ((cr_read || cr_fill) && cr_tag == jobs[job].tag)
+          || (s_version >= 0 && s_version / 256 == job && !cd_active && !cr_read && !cr_fill));
+      if (chance_ppm(ABORT_PPM * ((s_case || ctx_info[c].state == CTX_READY) ? 20 : 2))) begin
+        q = jobs[job].queue;
+      end
+    end
+    for (int y = 0; y < NUM_QUEUES; y++) begin
+      if (head_pop[y] && chance_ppm(ABORT_PPM * 40)) q = y;
+    end
+    if (q < 0 && chance_ppm(ABORT_PPM)) q = below(NUM_QUEUES);
+    if (q < 0) return;
+    abort_valid     = 1'b1;
+    abort_queue     = QUEUE_W'(q);
+    abort_queue_now = q;
+
+    // Descriptors in the queue, the one popped now included
+    foreach (fifo[q][i]) begin
+      job = fifo[q][i];
+      jobs[job].aborted     = 1'b1;
+      jobs[job].abort_cycle = cycle;
+      if (i == 0 && head_pop[q]) seen_abort_admit++;
+      else seen_abort_fifo++;
+    end
+
+    // Jobs holding a context, unless their packet has started
+    for (int c = 0; c < NUM_CTX; c++) begin
+      job = ctx_job[c];
+      if (job < 0 || jobs[job].queue != q || jobs[job].aborted || jobs[job].released) continue;
+      if (ctx_info[c].state == CTX_DONE && out_started[c]) begin
+        seen_abort_sent++;
+        continue;
+      end
+      jobs[job].aborted     = 1'b1;
+      jobs[job].abort_cycle = cycle;
+      flight = jobs[job].next_pass > jobs[job].decided || void_pending[c]
+          || (pass_start && pass_cmd.tag == jobs[job].tag);
+      case (ctx_info[c].state)
+        CTX_DONE: seen_abort_done++;
+        CTX_LOADING: seen_abort_loading++;
+        default: begin
+          if (flight) begin
+            seen_abort_flight++;
+          end else begin
+            if (ctx_info[c].state == CTX_READY) seen_abort_ready++;
+            else if (cd_active && cd_tag == jobs[job].tag) seen_abort_draining++;
+            else if ((cr_read || cr_fill) && cr_tag == jobs[job].tag) seen_abort_restoring++;
+            else if (s_version >= 0 && s_version / 256 == job) seen_abort_staged++;
+            due_at[c]        = cycle + 1;
+            clear_at[c]      = cycle + 1;
+          end
+        end
+      endcase
     end
   endtask
 
@@ -738,14 +1037,38 @@ module sched_bench
   // ---------------------------------------------------------------------------
   task automatic drive_loads();
     int job;
-    load_done = 1'b0;
+    int end_ctx;
+    load_end = 1'b0;
     if (done_fifo.size() != 0) begin
-      load_done     = 1'b1;
-      load_done_tag = done_fifo.pop_front();
+      load_end        = 1'b1;
+      load_end_tag    = done_fifo.pop_front();
+      load_end_reason = done_reason.pop_front();
+      job             = job_of_tag(load_end_tag);
+      end_ctx         = int'(load_end_tag.ctx);
+      check(job >= 0, "load end for a tag with no job");
+      if (job >= 0) begin
+        if (load_end_reason != REASON_NONE || jobs[job].aborted) due_at[end_ctx] = cycle + 1;
+        if (load_end_reason != REASON_NONE) begin
+          jobs[job].stopped    = 1'b1;
+          jobs[job].stop_cycle = cycle;
+          seen_fail++;
+          seen_fail_chase += (sq_active && sq_job == job) || void_pending[end_ctx];
+        end
+      end
     end
     for (int c = 0; c < NUM_CTX; c++) begin
       job = ctx_job[c];
       if (!loading[c] || job < 0 || cycle < load_next[c]) continue;
+
+      // A failed load is reported with every column marked written
+      if (jobs[job].fail != REASON_NONE && written[c] == jobs[job].fail_after) begin
+        written[c]   = code_slots[jobs[job].code];
+        done_sent[c] = 1'b1;
+        loading[c]   = 1'b0;
+        done_fifo.push_back(jobs[job].tag);
+        done_reason.push_back(jobs[job].fail);
+        continue;
+      end
       if (written[c] < code_slots[jobs[job].code]) begin
         written[c]++;
         load_next[c] = cycle + (chance_ppm(PAUSE_PCT * 10000) ? between(40, 90) : between(1, 3));
@@ -754,6 +1077,7 @@ module sched_bench
         done_sent[c] = 1'b1;
         loading[c]   = 1'b0;
         done_fifo.push_back(jobs[job].tag);
+        done_reason.push_back(REASON_NONE);
       end
     end
     for (int c = 0; c < NUM_CTX; c++) load_cols[c] = COL_W'(written[c]);
@@ -860,8 +1184,11 @@ module sched_bench
     if (job < 0) return;
     c = jobs[job].ctx;
     p = int'(pass_cmd.pass);
-    check(p == jobs[job].next_pass && jobs[job].decided == p && !jobs[job].done, $sformatf(
-          "job %0d starts pass %0d, expected %0d", job, p, jobs[job].next_pass));
+    check(p == jobs[job].next_pass && jobs[job].decided == p && (!jobs[job].done || cut_short(job)),
+          $sformatf(
+          "job %0d starts pass %0d, expected %0d (decided %0d, done %0d, stopped %0d, aborted %0d)",
+          job, p, jobs[job].next_pass, jobs[job].decided, jobs[job].done, jobs[job].stopped,
+          jobs[job].aborted));
     need = (p > 0) ? version(job, p - 1) : NO_VERSION;
     if (p == 0) begin
       check(pass_cmd.f_src == FSRC_NONE, "pass 0 loads bank F");
@@ -894,10 +1221,15 @@ module sched_bench
     seen_chase += pass_cmd.chase;
     seen_from_s += (pass_cmd.f_src == FSRC_S);
     if (ctx_priority(c, token_at, deficit_at) >= (longint'(1) << 20)) seen_latency_pick++;
+    check(!(jobs[job].stopped && cycle > jobs[job].stop_cycle + 1)
+          && !(jobs[job].aborted && cycle > jobs[job].abort_cycle + 1),
+          $sformatf("job %0d starts pass %0d after its end (stopped %0d at %0d, aborted %0d at %0d, chase %0d)",
+          job, p, jobs[job].stopped, jobs[job].stop_cycle, jobs[job].aborted, jobs[job].abort_cycle,
+          pass_cmd.chase));
     if (pass_cmd.chase) begin
       check(
           p == 0 && !jobs[job].gave_up && hist_state[prev][c] == CTX_LOADING && written[c] > 0
-            && jobs[job].latency,
+            && jobs[job].latency && jobs[job].sense == 0,
           $sformatf("job %0d chases against the rules", job));
     end else if (p == 0) begin
       check(hist_state[prev][c] == CTX_READY, $sformatf("job %0d starts before its load", job));
@@ -935,6 +1267,7 @@ module sched_bench
     r = (cycle + HISTORY - ST_RESULT) % HISTORY;
     done_slot    = slot_hist[r];
     result_valid = 1'b0;
+    close_ctx    = -1;
     if (!done_slot.valid || !done_slot.pass_last || cycle < ST_RESULT) return;
     job          = job_hist[r];
     pass         = int'(done_slot.pass);
@@ -944,9 +1277,17 @@ module sched_bench
     if (void_hist[r]) begin
       result.syn_weight = COUNT_W'(below(3));
       void_pending[done_slot.tag.ctx] = 1'b0;
+      close_ctx = int'(done_slot.tag.ctx);
       return;
     end
-    result.syn_weight = (pass == jobs[job].correct_at) ? '0 : COUNT_W'(between(1, 90));
+    result.syn_weight = COUNT_W'(weight_at(job, pass));
+    close_ctx = int'(done_slot.tag.ctx);
+    if (cut_short(job)) begin
+      if (jobs[job].aborted) due_at[close_ctx] = cycle + 1;
+      return;
+    end
+    if (final_pass(job, pass)) close_ctx = int'(done_slot.tag.ctx);
+    else close_ctx = -1;
     if (!final_pass(
             job, pass
         ) && urgent(
@@ -984,8 +1325,8 @@ module sched_bench
     acc_job      = job_hist[a];
     take         = acc.valid && acc.pass_first && acc.s_take_b;
 
-    if (s_loaded || drain_done || restore_done || restore_valid || s_cancel || take || cd_active
-        || cr_read || cr_fill) begin
+    if (s_loaded || drain_done || restore_done || restore_valid || s_cancel_drain
+        || s_cancel_restore || take || cd_active || cr_read || cr_fill) begin
       busy_until = cycle + 3;
     end
     if (pass_start && pass_cmd.s_take_b) begin
@@ -1001,24 +1342,31 @@ module sched_bench
     end
 
     seen_take += take;
-    seen_cancel += s_cancel;
+    seen_cancel += s_cancel_drain || s_cancel_restore;
     seen_restore += restore_valid;
 
-    // Cancel: whatever S held or moved is gone
-    if (s_cancel) begin
+    // A drain cancel loses the chain and the partly written save RAM. A
+    // restore cancel loses only the chain, which a restore has already claimed.
+    if (s_cancel_drain && cd_active) begin
       check(!(s_version >= 0 && needed(s_version) && !kept_elsewhere(s_version, 1)), $sformatf(
-            "cancel drops the only copy of version %0d", s_version));
-      if (cd_active && drain_ctx >= 0) save_version[drain_ctx] = NO_VERSION;
+            "drain cancel drops the only copy of version %0d", s_version));
+      check(!(needed(drain_version) && !(b_complete && b_version == drain_version)), $sformatf(
+            "drain cancel drops version %0d", drain_version));
+      if (drain_ctx >= 0 && drain_ctx < NUM_CTX) save_version[drain_ctx] = NO_VERSION;
+      s_version = NO_VERSION;
+    end
+    if (s_cancel_restore && (cr_read || cr_fill)) begin
       s_version = NO_VERSION;
     end
 
     // Restore start
     if (restore_valid) begin
       restore_ctx = int'(restore_tag.ctx);
+      // A restore requested in the cycle before an abort is cancelled later
       check(
-          restore_ctx < NUM_CTX && ctx_job[restore_ctx] >= 0
-            && save_version[restore_ctx] >= 0 && needed(
-          save_version[restore_ctx]), $sformatf(
+          restore_ctx < NUM_CTX && ctx_job[restore_ctx] >= 0 && save_version[restore_ctx] >= 0
+            && (needed(save_version[restore_ctx]) || (jobs[ctx_job[restore_ctx]].aborted
+            && jobs[ctx_job[restore_ctx]].abort_cycle == cycle)), $sformatf(
           "restore of context %0d, whose save RAM holds %0d",
           restore_ctx,
           (restore_ctx < NUM_CTX) ? save_version[restore_ctx] : -9
@@ -1060,10 +1408,10 @@ module sched_bench
     end
 
     // Register model of the qld_cnu control
-    drain_finish = cd_active && cd_index == CHUNKS - 1 && !s_cancel;
+    drain_finish = cd_active && cd_index == CHUNKS - 1 && !s_cancel_drain;
     read_last    = cr_read && cr_index == CHUNKS - 1;
-    save_read    = cr_read && !s_cancel;
-    chain_fill   = cr_fill && !s_cancel;
+    save_read    = cr_read && !s_cancel_restore;
+    chain_fill   = cr_fill && !s_cancel_restore;
     cs_loaded    = take;
     if (take) cs_loaded_tag = cb_tag;
     cd_done      = drain_finish;
@@ -1074,7 +1422,7 @@ module sched_bench
       cd_active = 1'b1;
       cd_index  = 0;
       cd_tag    = cb_tag;
-    end else if (s_cancel || drain_finish) begin
+    end else if (s_cancel_drain || drain_finish) begin
       cd_active = 1'b0;
     end else if (cd_active) begin
       cd_index++;
@@ -1083,7 +1431,7 @@ module sched_bench
       cr_read  = 1'b1;
       cr_index = 0;
       cr_tag   = restore_tag;
-    end else if (s_cancel || read_last) begin
+    end else if (s_cancel_restore || read_last) begin
       cr_read = 1'b0;
     end else if (cr_read) begin
       cr_index++;
@@ -1098,6 +1446,10 @@ module sched_bench
     int job;
     for (int c = 0; c < NUM_CTX; c++) begin
       job = ctx_job[c];
+      if (clear_at[c] == cycle) begin
+        if (!(pass_start && job >= 0 && pass_cmd.tag == jobs[job].tag)) ref_occupied[c] = 1'b0;
+        clear_at[c] = -1;
+      end
       if (slot.valid && slot.pass_first && slot.pass == '0 && int'(slot.tag.ctx) == c) begin
         ref_occupied[c] = 1'b1;
       end
@@ -1258,17 +1610,8 @@ module sched_bench
     ref_ev_occ2    = occupied_count >= 2;
     check(!slot.valid || issue_job >= 0, "slot issued for a tag with no job");
 
-    // Decisions close the occupancy of this cycle
-    if (result_valid) begin
-      for (int c = 0; c < NUM_CTX; c++) begin
-        if (int'(result.tag.ctx) == c && ctx_job[c] >= 0) begin
-          if (result.syn_weight == '0 || int'(ctx_info[c].pass) == jobs[ctx_job[c]].iter_cap
-              || void_hist[(cycle + HISTORY - ST_RESULT) % HISTORY]) begin
-            ref_occupied[c] = 1'b0;
-          end
-        end
-      end
-    end
+    // Final decisions and void results close the occupancy of this cycle
+    if (close_ctx >= 0) ref_occupied[close_ctx] = 1'b0;
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1285,16 +1628,23 @@ module sched_bench
     for (int q = 0; q < NUM_QUEUES; q++) begin
       if (arrivals_open && fifo[q].size() < QUEUE_DEPTH && chance_ppm(ARRIVE_PPM)) begin
         job_t record;
-        record            = '{default: 0};
+        record            = '{default: 0, head_reason: REASON_NONE, fail: REASON_NONE};
         record.queue      = q;
         record.id         = jobs.size() & 16'hFFFF;
         record.latency    = is_latency(q);
         record.code       = below(CODE_SLOTS);
         record.iter_cap   = between(0, 6);
-        record.correct_at = between(0, 8);
         record.seq        = next_seq[q];
         record.ctx        = -1;
+        record.sense      = chance_ppm(SOFT_PCT * 10000) ? between(1, 3) : 0;
+        record.fail       = REASON_NONE;
+        record.head_reason = REASON_NONE;
+        if (chance_ppm(BAD_PPM)) begin
+          record.head_reason = REASON_DESC;
+          if (chance_ppm(500000)) record.sense = between(4, 7);
+        end
         next_seq[q]       = (next_seq[q] + 1) % 256;
+        push_weights();
         jobs.push_back(record);
         fifo[q].push_back(jobs.size() - 1);
       end
@@ -1308,13 +1658,15 @@ module sched_bench
         head_desc[q].queue    = QUEUE_W'(q);
         head_desc[q].job      = JOB_W'(jobs[job].id);
         head_desc[q].code     = jobs[job].code[0];
-        head_desc[q].sense    = SENSE_HARD;
+        head_desc[q].sense    = SENSE_W'(jobs[job].sense);
         head_desc[q].llr_tbl  = TBL_W'(q);
         head_desc[q].iter_cap = ITER_W'(jobs[job].iter_cap);
         head_seq[q]           = SEQ_W'(jobs[job].seq);
+        head_reason[q]        = jobs[job].marked ? REASON_ABORT : jobs[job].head_reason;
       end else begin
-        head_desc[q] = '0;
-        head_seq[q]  = '0;
+        head_desc[q]   = '0;
+        head_seq[q]    = '0;
+        head_reason[q] = REASON_NONE;
       end
     end
 
@@ -1389,6 +1741,13 @@ module sched_bench
             && seen_cancel > 0 && seen_round > 0 && seen_forfeit > 0 && seen_from_s > 0
             && (RATE == 0 || (seen_latency_pick > 0 && seen_hold > 0)),
           "a scheduling case was never reached");
+      check((STALL == 0 || seen_stall > 0) && (SOFT_PCT == 0 || seen_soft > 0)
+              && (BAD_PPM == 0 || seen_bad > 0)
+              && (FAIL_PPM == 0 || (seen_fail > 0 && seen_fail_chase > 0)),
+            "a termination or load failure case was never reached");
+      abort_seen_o = '{seen_abort_fifo, seen_abort_admit, seen_abort_loading, seen_abort_ready,
+                       seen_abort_staged, seen_abort_draining, seen_abort_restoring,
+                       seen_abort_flight, seen_abort_done, seen_abort_sent};
       done_o   = 1'b1;
       passed_o = passed;
       failed_o = failed;
@@ -1397,6 +1756,12 @@ module sched_bench
           NUM_CTX, NUM_QUEUES, jobs.size(), cycle, seen_chase, seen_abandon, seen_restore,
           seen_take, seen_cancel, seen_round, seen_forfeit, seen_latency_pick, seen_hold,
           seen_from_s);
+      $display(
+          "sched[%0d ctx %0d queues]: %0d stalled, %0d soft, %0d bad, %0d failed loads (%0d chased), aborts: %0d queued, %0d admitted, %0d loading, %0d ready, %0d staged, %0d draining, %0d restoring, %0d in flight, %0d done, %0d sending",
+          NUM_CTX, NUM_QUEUES, seen_stall, seen_soft, seen_bad, seen_fail, seen_fail_chase,
+          seen_abort_fifo, seen_abort_admit, seen_abort_loading, seen_abort_ready,
+          seen_abort_staged, seen_abort_draining, seen_abort_restoring, seen_abort_flight,
+          seen_abort_done, seen_abort_sent);
     end
   endtask
 

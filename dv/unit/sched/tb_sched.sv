@@ -13,6 +13,7 @@ module tb_sched;
   logic [BUILDS-1:0] done;
   int                passed [BUILDS];
   int                failed [BUILDS];
+  int                abort_seen[BUILDS][10];
 
   initial begin
     clk = 1'b0;
@@ -20,7 +21,7 @@ module tb_sched;
     forever #(PERIOD / 2) clk = !clk;
   end
 
-  // Four contexts, one latency queue, a bucket that runs dry
+  // Four contexts, one latency queue, a bucket that runs dry, aborts
   sched_bench #(
       .NUM_CTX     (4),
       .NUM_QUEUES  (6),
@@ -32,13 +33,19 @@ module tb_sched;
       .DEPTH       (40),
       .CHUNKS      (6),
       .PAUSE_PCT   (3),
-      .ARRIVE_PPM  (4000)
+      .ARRIVE_PPM  (4000),
+      .STALL       (2),
+      .SOFT_PCT    (30),
+      .BAD_PPM     (30000),
+      .FAIL_PPM    (100000),
+      .ABORT_PPM   (300)
   ) u_ctx4 (
-      .clk_i   (clk),
-      .rst_ni  (rst_ni),
-      .done_o  (done[0]),
-      .passed_o(passed[0]),
-      .failed_o(failed[0])
+      .clk_i       (clk),
+      .rst_ni      (rst_ni),
+      .done_o      (done[0]),
+      .passed_o    (passed[0]),
+      .failed_o    (failed[0]),
+      .abort_seen_o(abort_seen[0])
   );
 
   // Two contexts, empty bucket, drains longer than a pass
@@ -53,16 +60,22 @@ module tb_sched;
       .DEPTH       (0),
       .CHUNKS      (20),
       .PAUSE_PCT   (2),
-      .ARRIVE_PPM  (3000)
+      .ARRIVE_PPM  (3000),
+      .STALL       (0),
+      .SOFT_PCT    (20),
+      .BAD_PPM     (20000),
+      .FAIL_PPM    (60000),
+      .ABORT_PPM   (200)
   ) u_ctx2 (
-      .clk_i   (clk),
-      .rst_ni  (rst_ni),
-      .done_o  (done[1]),
-      .passed_o(passed[1]),
-      .failed_o(failed[1])
+      .clk_i       (clk),
+      .rst_ni      (rst_ni),
+      .done_o      (done[1]),
+      .passed_o    (passed[1]),
+      .failed_o    (failed[1]),
+      .abort_seen_o(abort_seen[1])
   );
 
-  // Eight contexts and sixteen queues, two of them latency class
+  // Eight contexts and sixteen queues, two of them latency class, no aborts
   sched_bench #(
       .NUM_CTX     (8),
       .NUM_QUEUES  (16),
@@ -74,13 +87,19 @@ module tb_sched;
       .DEPTH       (100),
       .CHUNKS      (10),
       .PAUSE_PCT   (2),
-      .ARRIVE_PPM  (2000)
+      .ARRIVE_PPM  (2000),
+      .STALL       (3),
+      .SOFT_PCT    (30),
+      .BAD_PPM     (20000),
+      .FAIL_PPM    (80000),
+      .ABORT_PPM   (0)
   ) u_ctx8 (
-      .clk_i   (clk),
-      .rst_ni  (rst_ni),
-      .done_o  (done[2]),
-      .passed_o(passed[2]),
-      .failed_o(failed[2])
+      .clk_i       (clk),
+      .rst_ni      (rst_ni),
+      .done_o      (done[2]),
+      .passed_o    (passed[2]),
+      .failed_o    (failed[2]),
+      .abort_seen_o(abort_seen[2])
   );
 
   // Three contexts and seven queues, a full bucket and quantum 2
@@ -95,13 +114,19 @@ module tb_sched;
       .DEPTH       (20),
       .CHUNKS      (4),
       .PAUSE_PCT   (4),
-      .ARRIVE_PPM  (3000)
+      .ARRIVE_PPM  (3000),
+      .STALL       (1),
+      .SOFT_PCT    (40),
+      .BAD_PPM     (20000),
+      .FAIL_PPM    (100000),
+      .ABORT_PPM   (300)
   ) u_ctx3 (
-      .clk_i   (clk),
-      .rst_ni  (rst_ni),
-      .done_o  (done[3]),
-      .passed_o(passed[3]),
-      .failed_o(failed[3])
+      .clk_i       (clk),
+      .rst_ni      (rst_ni),
+      .done_o      (done[3]),
+      .passed_o    (passed[3]),
+      .failed_o    (failed[3]),
+      .abort_seen_o(abort_seen[3])
   );
 
   initial begin
@@ -124,6 +149,18 @@ module tb_sched;
     for (int i = 0; i < int'(BUILDS); i++) begin
       total_passed += passed[i];
       total_failed += failed[i];
+    end
+
+    // Every abort case is reached by some build: queued, admitted, loading,
+    // ready, staged, draining, restoring, in flight, done and sending
+    for (int k = 0; k < 10; k++) begin
+      int seen;
+      seen = 0;
+      for (int i = 0; i < int'(BUILDS); i++) seen += abort_seen[i][k];
+      if (seen == 0) begin
+        $display("sched: abort case %0d never reached", k);
+        total_failed++;
+      end
     end
     $display("sched: %0d passed, %0d failed", total_passed, total_failed);
     if (total_failed != 0) $fatal(1, "failures found");
