@@ -115,6 +115,15 @@ then sends one sense request, loads the planes, decodes and, once the output
 of the job has been sent, becomes free again. Queues are independent, so jobs
 of different queues complete in any order.
 
+HARD and soft jobs (SOFT1 to SOFT3) are admitted alike, and the sense request
+asks for sense + 1 planes. Only a latency-class HARD job may start decoding
+before its load ends (section 8.3).
+
+A job that cannot be decoded still takes its place in its queue and ends with
+one status record, as section 9 gives. Every accepted descriptor of a queue
+below NUM_QUEUES gets exactly one status record, and the records of one queue
+leave in sequence order whatever their results.
+
 4. Sense Requests and Sense Beats
 =================================
 
@@ -210,7 +219,8 @@ Table 6.
 -----------------
 
 The status beat carries the record of Table 7 in m_axis_tdata_o[72:0], with
-zeros above.
+zeros above. An ABORTED record carries 0 in iterations, flips and syn_weight,
+because the job has no final pass.
 
 .. table:: Table 7. Status record (status_t)
 
@@ -481,11 +491,96 @@ pass that issues 32 bubbles in a row is abandoned and run again from its first
 slot once the load is complete, so a paused sense source never holds the
 pipeline.
 
-9. Reset
-========
+9. Job Ends, Abort and Reset
+============================
+
+9.1 Job Outcomes
+----------------
+
+A job ends in one of the ways of Table 14. The job keeps its context until
+its packet has been sent. A status beat alone carries no data beats.
+
+.. table:: Table 14. Job outcomes
+
+   ==============================================  ==============  ===========  ==========================
+   Event                                           result          reason       Packet
+   ==============================================  ==============  ===========  ==========================
+   Decision of section 6.3                         CORRECTED,      0            Data and status for
+                                                   UNCORRECTABLE                CORRECTED, else status
+                                                   or STALLED                   alone
+   Bad descriptor reaches its queue head           ABORTED         1 (DESC)     Status alone
+   Load ends malformed                             ABORTED         2 (INPUT)    Status alone
+   Load times out                                  ABORTED         3 (TIMEOUT)  Status alone
+   Queue abort (section 9.2)                       ABORTED         4            Status alone
+   ==============================================  ==============  ===========  ==========================
+
+A bad descriptor is popped from its queue in turn and gets no sense request
+and no decode. A failed load ends its job when the loader reports it, once
+every requested beat has been absorbed or the timeout has run out. When a
+latency-class HARD job has started pass 0 on a load that then fails, that pass
+runs to its end and its result is discarded.
+
+9.2 Queue Abort
+---------------
+
+A write of q to ABORT ends every job of queue q that was accepted before the
+write, and only those. Each job ends once, with the outcome of Table 15 for
+the state it is in when the abort reaches the scheduler. Jobs of other queues
+are not affected, and no context of another queue is freed early.
+
+.. table:: Table 15. Outcome of a queue abort
+
+   ====================================================  ==================================================
+   State of the job                                      Outcome
+   ====================================================  ==================================================
+   Waiting in the queue, bad descriptor or not           ABORTED 4 when it reaches the head, in order, with
+                                                         no sense request and no decode
+   Admitted in the abort cycle                           ABORTED 4 with no sense request
+   Loading, no pass started                              The rest of its requested beats is absorbed. At the
+                                                         load end it is ABORTED 4, whatever the load result
+   Loading, chased pass 0 running                        As above. The pass runs to its end and is discarded
+   Loaded, no pass started                               ABORTED 4 at once
+   Decoding between passes                               ABORTED 4 at once, whether its check state is
+                                                         staged, draining, restoring or saved. A drain or
+                                                         restore of that state is cancelled
+   Pass in progress                                      The pass finishes. At its decision the job ends
+                                                         ABORTED 4, whatever the decision, and no further
+                                                         pass starts
+   Finished, packet not started                          The status beat alone, ABORTED 4
+   Packet started                                        The packet is sent whole with the job's own result
+   ====================================================  ==================================================
+
+Table 16 gives the outcome where the abort meets another event of the same
+job in one cycle.
+
+.. table:: Table 16. Abort meeting another event
+
+   ================================================  ==================================================
+   Event in the abort cycle                          Outcome
+   ================================================  ==================================================
+   Pass decision (any result)                        ABORTED 4. The decision is not reported
+   Start of a pass of the job                        The pass is in progress and finishes first, then
+                                                     ABORTED 4
+   Load end, complete or failed                      ABORTED 4
+   Head pop by admission                             ABORTED 4 with no sense request
+   Packet chosen for output                          The packet has started and is sent whole
+   ================================================  ==================================================
+
+A packet has started once the output unit has chosen it, which can be several
+cycles before its first beat is presented when the stream is held. Seen at
+the ports, a job of queue q whose first output beat has not been presented
+when the ABORT write completes may therefore end either way: ABORTED 4 with
+the status beat alone, or with its own result and its whole packet. A packet
+is never cut short. A job accepted after the write is not affected, and a
+second abort of the same queue does not change a job that is already ending.
+
+9.3 Reset
+---------
 
 While rst_ni is low every job, count, queue and context is lost without a
 status record, desc_ready_o, s_axis_tready_o and pready_o are low and no
-valid output is high. Registers return to their reset values, and code tables
+valid output is high. A queue abort, load end or pass decision still pending
+is lost with the job it names, so no job of an abort in progress gets a
+record. Registers return to their reset values, and code tables
 keep no guaranteed contents, so firmware rewrites them after a reset. The first
 cycle after rst_ni rises may carry an APB access, a descriptor or a sense beat.

@@ -12,27 +12,29 @@ circulants, one per lane. Table 1 lists the units.
 
 .. table:: Table 1. Units
 
-   ===========  ==============================================================
-   Unit         Contents
-   ===========  ==============================================================
-   qld_intake   APB4 registers, descriptor queues, LLR tables, code-slot
-                configuration, code-table access
-   qld_sched    Context table, admission, sense requests, pass picks, bank S
-                ownership, chasing, termination
-   qld_share    Queue deficits, rounds, pick order, token bucket, credit
-                totals and performance counters
-   qld_llrmap   Sense beats to channel LLR words, per-context table copies,
-                load progress
-   qld_seq      Code-table RAMs, slot fetch and issue, chase check, bank F
-                load strobe
-   qld_cnu      Banks F, B and S, c2v generation, accumulation, sign writes,
-                row syndromes, pass totals, drain and restore
-   qld_perm     Four lanes of inverse and forward rotators
-   qld_vnu      Posterior, v2c, hard decisions, split-column hold, flips
-   qld_ctxmem   Channel, sign, save and hard-decision RAMs of one context
-   qld_out      Output order, segments, latency preemption and status records
-   qld_ram_sp   One-port RAM wrapper
-   ===========  ==============================================================
+   ==============  ==============================================================
+   Unit            Contents
+   ==============  ==============================================================
+   qld_intake      APB4 registers, descriptor queues, LLR tables, code-slot
+                   configuration, code-table access
+   qld_sched       Context table, admission, sense requests, pass picks, chasing,
+                   termination, load ends, queue abort, code slots in use
+   qld_sched_bank  Owner of bank B, bank S states, saved flags, restore starts and
+                   transfer cancels
+   qld_share       Queue deficits, rounds, pick order, token bucket, credit
+                   totals and performance counters
+   qld_llrmap      Sense beats to channel LLR words, per-context table copies,
+                   load progress
+   qld_seq         Code-table RAMs, slot fetch and issue, chase check, bank F
+                   load strobe
+   qld_cnu         Banks F, B and S, c2v generation, accumulation, sign writes,
+                   row syndromes, pass totals, drain and restore
+   qld_perm        Four lanes of inverse and forward rotators
+   qld_vnu         Posterior, v2c, hard decisions, split-column hold, flips
+   qld_ctxmem      Channel, sign, save and hard-decision RAMs of one context
+   qld_out         Output order, segments, latency preemption and status records
+   qld_ram_sp      One-port RAM wrapper
+   ==============  ==============================================================
 
 2. Pipeline Timing
 ==================
@@ -214,8 +216,21 @@ below keep every move safe.
    s_take_b when that state is still needed, and starts only when S will be
    free at cycle 9 of its first slot. S is free when it holds nothing, holds a
    state that its save RAM also holds, or is taken into F by this pass.
-4. The end of a job cancels the drain or restore that names it and clears S if
-   S names it. A context is freed only when no slot in flight carries its tag.
+4. The end of a job, at a decision, at a failed or aborted load or at once by
+   queue abort, cancels the transfer that names it. s_cancel_drain_o stops a
+   drain of its state and s_cancel_restore_o a restore of it, and the other
+   transfer runs on. S is cleared if it holds the job's state, and bank B is
+   marked empty if its newest pass was the job's. A context is freed only when
+   its status beat has left, its last pass has returned its result, and no
+   pending take, transfer, held copy or cancel names its job.
+
+The bank state lives in qld_sched_bank. It keeps one more flag beside the
+states above. A restore may start while a drain runs, and the restored chunks
+then enter the chain behind the drained ones. If that restore is cancelled,
+the drain still completes and fills the save RAM, but the chain no longer
+holds a clean copy, so S is not marked as holding the drained state. A restore
+starts only in a cycle with no pass start, pass result, take, abort or load
+end, because each of these can end a job and cancel a transfer.
 
 5. Fair Share
 =============
@@ -372,7 +387,8 @@ issues, so no other slot of the pass is still in the pipeline.
 -----------------
 
 A chased pass starts only for a latency-class hard job of a LOADING context
-whose column 0 is written and which has not given up a chase before. The
+whose column 0 is written, which has not given up a chase before and whose
+queue has not been aborted. The
 interface specification allows a bulk job to chase when nothing else can start,
 but qld_sched does not use that. A bulk chase runs at half rate, as section 6.2
 shows, and a context that becomes ready meanwhile waits for it. In the
@@ -388,6 +404,11 @@ chase counts as live state for the bank moves of section 4.2, so a pass that
 starts after it sets s_take_b. If the chase is then given up, the take is
 cancelled when it arrives.
 
+When the load of a running chase fails or its queue is aborted, the context
+goes DONE at the load end and the chase is marked void, like one that is
+given up. The loader marks every column written, so the pass runs to its last
+slot, and the context is freed only after its void result has arrived.
+
 7. Output Order
 ===============
 
@@ -399,3 +420,128 @@ latency-class packet is ready. It keeps the column at which the packet resumes
 for each context. A context stays DONE until its status beat has left, and
 output back-pressure therefore holds only the contexts whose packets wait.
 
+
+qld_out keeps a started flag per context, set in the cycle after it picks the
+context's packet and cleared when the context leaves DONE. The record of a
+DONE context is read in the cycle after the pick, so qld_sched may still
+rewrite it while the flag is low and never after.
+
+8. Termination and Abort
+========================
+
+8.1 Decisions
+-------------
+
+A pass result ends its job when the syndrome weight is 0, when the pass index
+equals iter_cap, when the stall rule holds, or when the job's queue has been
+aborted. The first three give CORRECTED, UNCORRECTABLE and STALLED in that
+order, and an abort overrides all three with ABORTED. qld_sched keeps the
+stall state of Table 7 for every context.
+
+.. table:: Table 7. Stall state per context
+
+   ==============  ========  =========================================================
+   Register        Width     Meaning
+   ==============  ========  =========================================================
+   min_weight_q    COUNT_W   Lowest syndrome weight so far, set by pass 0
+   no_gain_q       STALL_W   Passes since the minimum last fell, saturating
+   stall_due_q     1         One more pass without a new minimum reaches STALL_PASSES
+   ==============  ========  =========================================================
+
+stall_due_q is formed a cycle ahead from the next value of no_gain_q, so the
+decision cycle adds only one 16-bit compare of the weight against the minimum
+to the self-loop pick. A change of STALL_PASSES applies to decisions from the
+cycle after it reaches qld_sched. Firmware should change it only while
+no job decodes, because a decision close to the write may use either value.
+
+8.2 Job Ends
+------------
+
+Every way a job ends sets its context to DONE with the record of Table 8. The
+record fields iterations, flips and syn_weight are those of the final pass for
+a decision and 0 for ABORTED.
+
+.. table:: Table 8. Job ends in qld_sched
+
+   ===================================  =====================  ====================================
+   Event                                Record                 Context action
+   ===================================  =====================  ====================================
+   Final decision                       Result of the pass     Cancel transfers of the job, drop B
+   Load end, INPUT or TIMEOUT           ABORTED, load reason   A running chase is marked void
+   Load end of an aborted job           ABORTED 4              A running chase is marked void
+   Abort, no pass in the pipeline       ABORTED 4              Cancel transfers of the job, drop B
+   Abort, pass in flight or starting    None yet               abort_q set, ends at the decision
+   Abort of a loading context           None yet               abort_q set, ends at the load end
+   Abort, DONE and packet not started   Rewritten ABORTED 4    None
+   Record-only admission                ABORTED, head reason   No sense request, no admit_valid_o
+   ===================================  =====================  ====================================
+
+A context is freed after its release from qld_out, once no pass of it is in
+flight and bank S no longer names it. A void chase therefore holds its context
+until the void result arrives, which also keeps the ownership checks of
+qld_ctxmem valid for the closing slots.
+
+8.3 Record-Only Admissions
+--------------------------
+
+A head whose reason is not REASON_NONE is admitted like any other head, by
+class and deficit, and ignores the queue and code-slot enables. The context
+goes straight to DONE with the head's reason, and qld_out sends its status
+beat in sequence order. The admission pick sees heads one or two cycles late,
+and qld_intake may mark a head ABORT in that time, so the head reason is taken
+at the pick and an abort of the same queue is checked both at the pick and at
+the admission. Any of them makes the admission record-only, and an abort wins
+over DESC. admit_valid_o is low for a record-only admission, so the loader
+expects no load.
+
+Routing these records through a context cannot deadlock. A record waits only
+for a free context of its class, and every busy context ends without help from
+the waiting head: a decoding job ends at its cap at the latest, a loading job
+at its load end or timeout, and a DONE job waits only for records of its own
+queue with lower sequence numbers, which already hold contexts or have left.
+A latency-class record waits for the reserved context while bulk work waits,
+as a latency job does.
+
+8.4 Queue Abort
+---------------
+
+abort_valid_i and abort_queue_i are compared with the queue of every context
+that is not FREE, and with the queue being admitted. Contexts of other queues
+see no change. A context that is READY or DECODING with no pass in flight and
+none starting in the abort cycle ends at once. One with a pass in flight, or
+one that starts a pass in the abort cycle, sets abort_q and ends at that pass's
+decision. A LOADING context sets abort_q and ends at its load end. abort_q also
+stops a chase from starting. A DONE context whose started flag from qld_out is
+low has its record rewritten, and one whose packet has started is left alone.
+
+code_busy_o is registered from the next context table: bit k is high while a
+context that is not FREE holds a job of code slot k. A record-only job holds
+its context too, so its bit stays high until its record has left.
+
+8.5 Tests
+---------
+
+unit-sched drives qld_sched with its own models of the sequencer, the loader,
+bank S control and qld_out, and checks every record against a termination
+rule written independently in the testbench. Table 9 lists the cases of this
+section that it reaches in each run.
+
+.. table:: Table 9. Termination and abort cases in unit-sched
+
+   ================================================  ==============================================
+   Case                                              Check
+   ================================================  ==============================================
+   Stall stop at STALL_PASSES 0, 1, 2 and 3          Result, iterations, flips and weight
+   SOFT1 to SOFT3 jobs                               planes_m1 of the sense request, no chase
+   Bad descriptor heads                              No admit_valid_o, no sense request, record
+   Failed loads, with and without a chase            Job ends the cycle after the load end, record
+   Abort of a queued head or a head being popped     Record-only admission, record
+   Abort of a loading or ready context               Ends at its load end or at once, record
+   Abort of a staged, draining or restoring context  Ends at once, no needed state lost, record
+   Abort of a context with a pass in flight          Ends at the decision, no later pass, record
+   Abort of a DONE context, started or not           Record rewritten only when not started
+   Code slots in use                                 code_busy_o against the testbench's contexts
+   ================================================  ==============================================
+
+Every one of these cases must be reached by some build of the run, or the test
+fails.
