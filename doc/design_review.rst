@@ -22,9 +22,9 @@ reading of the plan. A row whose cover is not yet built says so.
         ran against itself is restored from a stale
         save RAM
    2    A job ends at a context switch and its context  High      A job's end cancels its drain or restore and    top-rotate4 (terminal results at
-        is re-admitted while the drain still writes.              clears S. A context is freed only when nothing  switches, re-admission). Aborts are not
-        An abort hits the staged context, which never             in flight carries its tag                       built yet
-        completes
+        is re-admitted while the drain still writes.              clears S. A context is freed only when nothing  switches, re-admission). unit-sched
+        An abort hits the staged context, which never             in flight carries its tag                       (aborts of staged, draining, restoring
+        completes                                                                                                 and in-flight contexts)
    3    A chased plane ends early and the pass stalls,  High      Load tags with generations, self-describing     Load tags: top-z64-reset (stale beats
         a missing TLAST drops the next job's packet,              beats, absorb by count, load timeout, failed    after reset). Input checks are not built
         or stale beats land in a retried job                      loads release the chasing pass, pass 0 reads    yet

@@ -514,8 +514,9 @@ its packet has been sent. A status beat alone carries no data beats.
    Queue abort (section 9.2)                       ABORTED         4            Status alone
    ==============================================  ==============  ===========  ==========================
 
-A bad descriptor is popped from its queue in turn and gets no sense request
-and no decode. A failed load ends its job when the loader reports it, once
+A bad descriptor, or one marked by a queue abort, is popped when it reaches
+the head of its queue, even while the queue is disabled, and gets no sense
+request and no decode. A failed load ends its job when the loader reports it, once
 every requested beat has been absorbed or the timeout has run out. When a
 latency-class HARD job has started pass 0 on a load that then fails, that pass
 runs to its end and its result is discarded.
@@ -563,11 +564,13 @@ job in one cycle.
                                                      ABORTED 4
    Load end, complete or failed                      ABORTED 4
    Head pop by admission                             ABORTED 4 with no sense request
-   Packet chosen for output                          The packet has started and is sent whole
+   Packet chosen for output                          ABORTED 4 with the status beat alone, because the
+                                                     record is read in the next cycle
    ================================================  ==================================================
 
-A packet has started once the output unit has chosen it, which can be several
-cycles before its first beat is presented when the stream is held. Seen at
+A packet has started from the cycle after the output unit has chosen it,
+which can be several cycles before its first beat is presented when the
+stream is held. Seen at
 the ports, a job of queue q whose first output beat has not been presented
 when the ABORT write completes may therefore end either way: ABORTED 4 with
 the status beat alone, or with its own result and its whole packet. A packet

@@ -12,29 +12,30 @@ circulants, one per lane. Table 1 lists the units.
 
 .. table:: Table 1. Units
 
-   ==============  ==============================================================
-   Unit            Contents
-   ==============  ==============================================================
-   qld_intake      APB4 registers, descriptor queues, LLR tables, code-slot
-                   configuration, code-table access
-   qld_sched       Context table, admission, sense requests, pass picks, chasing,
-                   termination, load ends, queue abort, code slots in use
-   qld_sched_bank  Owner of bank B, bank S states, saved flags, restore starts and
-                   transfer cancels
-   qld_share       Queue deficits, rounds, pick order, token bucket, credit
-                   totals and performance counters
-   qld_llrmap      Sense beats to channel LLR words, per-context table copies,
-                   load progress
-   qld_seq         Code-table RAMs, slot fetch and issue, chase check, bank F
-                   load strobe
-   qld_cnu         Banks F, B and S, c2v generation, accumulation, sign writes,
-                   row syndromes, pass totals, drain and restore
-   qld_perm        Four lanes of inverse and forward rotators
-   qld_vnu         Posterior, v2c, hard decisions, split-column hold, flips
-   qld_ctxmem      Channel, sign, save and hard-decision RAMs of one context
-   qld_out         Output order, segments, latency preemption and status records
-   qld_ram_sp      One-port RAM wrapper
-   ==============  ==============================================================
+   ================  ==============================================================
+   Unit              Contents
+   ================  ==============================================================
+   qld_intake        APB4 registers, descriptor queues, LLR tables, code-slot
+                     configuration, code-table access
+   qld_sched         Context table, admission, sense requests, pass picks, chasing,
+                     termination, load ends, queue abort, code slots in use
+   qld_sched_bank    Owner of bank B, bank S states, saved flags, restore starts and
+                     transfer cancels
+   qld_sched_stall   Stall stop state of every context
+   qld_share         Queue deficits, rounds, pick order, token bucket, credit
+                     totals and performance counters
+   qld_llrmap        Sense beats to channel LLR words, per-context table copies,
+                     load progress
+   qld_seq           Code-table RAMs, slot fetch and issue, chase check, bank F
+                     load strobe
+   qld_cnu           Banks F, B and S, c2v generation, accumulation, sign writes,
+                     row syndromes, pass totals, drain and restore
+   qld_perm          Four lanes of inverse and forward rotators
+   qld_vnu           Posterior, v2c, hard decisions, split-column hold, flips
+   qld_ctxmem        Channel, sign, save and hard-decision RAMs of one context
+   qld_out           Output order, segments, latency preemption and status records
+   qld_ram_sp        One-port RAM wrapper
+   ================  ==============================================================
 
 2. Pipeline Timing
 ==================
@@ -435,8 +436,8 @@ rewrite it while the flag is low and never after.
 A pass result ends its job when the syndrome weight is 0, when the pass index
 equals iter_cap, when the stall rule holds, or when the job's queue has been
 aborted. The first three give CORRECTED, UNCORRECTABLE and STALLED in that
-order, and an abort overrides all three with ABORTED. qld_sched keeps the
-stall state of Table 7 for every context.
+order, and an abort overrides all three with ABORTED. qld_sched_stall keeps
+the stall state of Table 7 for every context.
 
 .. table:: Table 7. Stall state per context
 

@@ -84,7 +84,8 @@ dv/builds.mk. Table 2 lists them.
    top-util             z64c3      Issue-rate counters and occupancy
    top-share            z64c3      Fair share over 20,000-cycle windows, credit conservation
    top-latency          z64c3      Latency bound with bulk jobs at capped 60 iterations
-   unit-sched           several    Admission, deficits, bucket, bank S, chasing
+   unit-sched           several    Admission, deficits, bucket, bank S, chasing, stall stops,
+                                   failed loads, bad heads, queue aborts
    ===================  =========  ==========================================================
 
 The full target scenarios run outside CI as make target-util, target-share

@@ -155,7 +155,7 @@ module qld_out
 
   assign avail         = eligible_q & ~released_q & is_done;
   assign avail_latency = avail & latency;
-  assign avail_aside = avail & aside_q;
+  assign avail_aside   = avail & aside_q;
 
   always_comb begin
     if (avail_latency != '0) begin

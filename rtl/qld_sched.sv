@@ -157,33 +157,27 @@ module qld_sched
   // ---------------------------------------------------------------------------
   // Context decode
   // ---------------------------------------------------------------------------
-  logic    [NUM_CTX-1:0] is_free;
-  logic    [NUM_CTX-1:0] is_loading;
-  logic    [NUM_CTX-1:0] is_ready;
-  logic    [NUM_CTX-1:0] is_decoding;
-  logic    [NUM_CTX-1:0] is_done;
-  logic    [NUM_CTX-1:0] alive;
-  logic    [NUM_CTX-1:0] at_cap_q;
-  logic    [NUM_CTX-1:0] result_hit;
-  logic    [NUM_CTX-1:0] discard_hit;
-  logic    [NUM_CTX-1:0] decide_hit;
-  logic    [NUM_CTX-1:0] stall_now;
-  logic    [NUM_CTX-1:0] cont_now;
-  logic    [NUM_CTX-1:0] end_now;
-  logic    [NUM_CTX-1:0] abandon_hit;
-  logic    [NUM_CTX-1:0] release_hit;
-  logic    [NUM_CTX-1:0] load_hit;
-  logic    [NUM_CTX-1:0] abort_hit;
-  logic    [NUM_CTX-1:0] abort_end;
-  logic                  syn_zero;
-  logic                  load_failed;
-
-  // Stall stop: lowest weight so far, passes since it fell, and whether
-  // one more such pass reaches STALL_PASSES
-  logic    [NUM_CTX-1:0][COUNT_W-1:0] min_weight_q;
-  logic    [NUM_CTX-1:0][STALL_W-1:0] no_gain_q;
-  logic    [NUM_CTX-1:0]              stall_due_q;
-  logic    [NUM_CTX-1:0]              weight_fell;
+  logic [NUM_CTX-1:0] is_free;
+  logic [NUM_CTX-1:0] is_loading;
+  logic [NUM_CTX-1:0] is_ready;
+  logic [NUM_CTX-1:0] is_decoding;
+  logic [NUM_CTX-1:0] is_done;
+  logic [NUM_CTX-1:0] alive;
+  logic [NUM_CTX-1:0] at_cap_q;
+  logic [NUM_CTX-1:0] result_hit;
+  logic [NUM_CTX-1:0] discard_hit;
+  logic [NUM_CTX-1:0] decide_hit;
+  logic [NUM_CTX-1:0] stall_now;
+  logic [NUM_CTX-1:0] first_pass;
+  logic [NUM_CTX-1:0] cont_now;
+  logic [NUM_CTX-1:0] end_now;
+  logic [NUM_CTX-1:0] abandon_hit;
+  logic [NUM_CTX-1:0] release_hit;
+  logic [NUM_CTX-1:0] load_hit;
+  logic [NUM_CTX-1:0] abort_hit;
+  logic [NUM_CTX-1:0] abort_end;
+  logic               syn_zero;
+  logic               load_failed;
 
   assign syn_zero    = (pass_result_i.syn_weight == '0);
   assign load_failed = (load_end_reason_i != REASON_NONE);
@@ -201,12 +195,10 @@ module qld_sched
                             && inflight_q[c];
     assign discard_hit[c] = result_hit[c] && discard_q[c];
     assign decide_hit[c] = result_hit[c] && !discard_q[c];
-    assign weight_fell[c] = (pass_result_i.syn_weight < min_weight_q[c]);
-    assign stall_now[c]   = (ctx_q[c].pass != '0) && !weight_fell[c] && stall_due_q[c];
-    assign abort_hit[c]   = abort_valid_i && (abort_queue_i == ctx_q[c].queue) && !is_free[c];
-    assign abort_end[c]   = abort_q[c] || abort_hit[c];
-    assign end_now[c]     = decide_hit[c]
-                            && (syn_zero || at_cap_q[c] || stall_now[c] || abort_end[c]);
+    assign first_pass[c] = (ctx_q[c].pass == '0);
+    assign abort_hit[c] = abort_valid_i && (abort_queue_i == ctx_q[c].queue) && !is_free[c];
+    assign abort_end[c] = abort_q[c] || abort_hit[c];
+    assign end_now[c] = decide_hit[c] && (syn_zero || at_cap_q[c] || stall_now[c] || abort_end[c]);
     assign cont_now[c] = decide_hit[c] && !end_now[c];
     assign abandon_hit[c] = abandon_valid_i && (abandon_tag_i == ctx_q[c].tag) && chase_q[c];
     assign release_hit[c] = release_valid_i && (release_ctx_i == CTX_W'(c));
@@ -460,13 +452,13 @@ module qld_sched
     end
   end
 
-  assign adm_abort  = abort_valid_i && (abort_queue_i == adm_queue_q);
+  assign adm_abort = abort_valid_i && (abort_queue_i == adm_queue_q);
   assign adm_record = adm_record_q || adm_abort;
   assign adm_reason = adm_abort ? REASON_ABORT : adm_reason_q;
 
   assign admit_valid_o = adm_pend_q && !adm_record;
-  assign admit_ctx_o   = adm_ctx_q;
-  assign admit_tbl_o   = adm_desc.llr_tbl;
+  assign admit_ctx_o = adm_ctx_q;
+  assign admit_tbl_o = adm_desc.llr_tbl;
 
   // ---------------------------------------------------------------------------
   // Sense request
@@ -643,7 +635,8 @@ module qld_sched
   // A job ends at a final decision, at the end of a load that failed or was
   // aborted, or at once when its queue is aborted while it has no pass in the
   // pipeline and no load running. A pass that starts in the abort cycle is
-  // in progress, so it finishes first.
+  // in progress, so it finishes first. A loaded context that waits on the
+  // void result of an abandoned chase ends when that result returns.
   logic [NUM_CTX-1:0] fire_hit;
   logic [NUM_CTX-1:0] adm_hit;
   logic [NUM_CTX-1:0] pass_busy;
@@ -657,7 +650,7 @@ module qld_sched
     assign fire_hit[c]  = fire && (pick_ctx == CTX_W'(c));
     assign adm_hit[c]   = adm_pend_q && (adm_ctx_q == CTX_W'(c));
     assign pass_busy[c] = (inflight_q[c] && !result_hit[c]) || fire_hit[c];
-    assign abort_now[c] = abort_hit[c] && (is_ready[c] || is_decoding[c]) && !pass_busy[c];
+    assign abort_now[c] = abort_end[c] && (is_ready[c] || is_decoding[c]) && !pass_busy[c];
     assign load_stop[c] = load_hit[c] && (load_failed || abort_end[c]);
     assign job_end[c]   = end_now[c] || abort_now[c] || load_stop[c];
     assign b_drop[c]    = job_end[c] || discard_hit[c];
@@ -782,11 +775,11 @@ module qld_sched
         ctx_d[c].flips      = pass_result_i.flips;
         ctx_d[c].syn_weight = pass_result_i.syn_weight;
         if (end_now[c]) begin
-          ctx_d[c].state  = CTX_DONE;
+          ctx_d[c].state = CTX_DONE;
           ctx_d[c].result = syn_zero ? RES_CORRECTED
                           : at_cap_q[c] ? RES_UNCORRECTABLE : RES_STALLED;
           ctx_d[c].reason = REASON_NONE;
-          occupied_d[c]   = 1'b0;
+          occupied_d[c] = 1'b0;
         end else begin
           ctx_d[c].pass = ctx_q[c].pass + 1'b1;
         end
@@ -890,39 +883,17 @@ module qld_sched
   // ---------------------------------------------------------------------------
   // Stall stop
   // ---------------------------------------------------------------------------
-  // Pass 0 sets the minimum. Each later pass either sets a new, strictly
-  // lower minimum or adds one to the count of passes without gain.
-  logic [NUM_CTX-1:0][STALL_W-1:0] no_gain_d;
-
-  always_comb begin
-    no_gain_d = no_gain_q;
-    for (int c = 0; c < NUM_CTX; c++) begin
-      if (decide_hit[c]) begin
-        if (ctx_q[c].pass == '0 || weight_fell[c]) begin
-          no_gain_d[c] = '0;
-        end else if (no_gain_q[c] != '1) begin
-          no_gain_d[c] = no_gain_q[c] + 1'b1;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      min_weight_q <= '0;
-      no_gain_q    <= '0;
-      stall_due_q  <= '0;
-    end else begin
-      no_gain_q <= no_gain_d;
-      for (int c = 0; c < NUM_CTX; c++) begin
-        if (decide_hit[c] && (ctx_q[c].pass == '0 || weight_fell[c])) begin
-          min_weight_q[c] <= pass_result_i.syn_weight;
-        end
-        stall_due_q[c] <= (sched_cfg_i.stall_passes != '0)
-                          && ({1'b0, no_gain_d[c]} + 1'b1 >= {1'b0, sched_cfg_i.stall_passes});
-      end
-    end
-  end
+  qld_sched_stall #(
+      .NUM_CTX(NUM_CTX)
+  ) u_stall (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .stall_passes_i(sched_cfg_i.stall_passes),
+      .decide_i      (decide_hit),
+      .first_pass_i  (first_pass),
+      .weight_i      (pass_result_i.syn_weight),
+      .stall_o       (stall_now)
+  );
 
   // ---------------------------------------------------------------------------
   // Code slots in use

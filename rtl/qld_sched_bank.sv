@@ -20,16 +20,16 @@ module qld_sched_bank
     input logic [NUM_CTX-1:0] b_drop_i,
 
     // Pass start, admission and staging
-    input logic             fire_i,
-    input tag_t             fire_tag_i,
-    input fsrc_e            fire_f_src_i,
-    input logic             fire_take_b_i,
-    input logic [CTX_W-1:0] pick_ctx_i,
-    input logic             admit_i,
-    input logic [CTX_W-1:0] admit_ctx_i,
-    input logic             stage_ok_i,
-    input tag_t             stage_tag_i,
-    input logic             quiet_i,
+    input logic              fire_i,
+    input tag_t              fire_tag_i,
+    input fsrc_e             fire_f_src_i,
+    input logic              fire_take_b_i,
+    input logic  [CTX_W-1:0] pick_ctx_i,
+    input logic              admit_i,
+    input logic  [CTX_W-1:0] admit_ctx_i,
+    input logic              stage_ok_i,
+    input tag_t              stage_tag_i,
+    input logic              quiet_i,
 
     // Bank state
     output logic               b_valid_o,
