@@ -273,6 +273,8 @@ module sched_bench
   int         clear_at          [   NUM_CTX];
   int         abort_queue_now;
   int         close_ctx;
+  int         cancel_drain_at;
+  int         cancel_restore_at;
   int         admit_cycle       [   NUM_CTX];
 
   // Sequencer model
@@ -612,6 +614,8 @@ module sched_bench
     seen_abort_done      = 0;
     seen_abort_sent      = 0;
     expect_self_at    = -1;
+    cancel_drain_at   = -1;
+    cancel_restore_at = -1;
   endtask
 
   // ---------------------------------------------------------------------------
@@ -852,6 +856,14 @@ module sched_bench
   // ---------------------------------------------------------------------------
   task automatic observe_done();
     int job;
+    if (cancel_drain_at == cycle) begin
+      check(s_cancel_drain, "drain of an aborted job not cancelled");
+      cancel_drain_at = -1;
+    end
+    if (cancel_restore_at == cycle) begin
+      check(s_cancel_restore, "restore of an aborted job not cancelled");
+      cancel_restore_at = -1;
+    end
     for (int c = 0; c < NUM_CTX; c++) begin
       job = ctx_job[c];
       if (due_at[c] == cycle) begin
@@ -1020,10 +1032,18 @@ module sched_bench
           if (flight) begin
             seen_abort_flight++;
           end else begin
-            if (ctx_info[c].state == CTX_READY) seen_abort_ready++;
-            else if (cd_active && cd_tag == jobs[job].tag) seen_abort_draining++;
-            else if ((cr_read || cr_fill) && cr_tag == jobs[job].tag) seen_abort_restoring++;
-            else if (s_version >= 0 && s_version / 256 == job) seen_abort_staged++;
+            // A transfer of the job's state still running is cancelled
+            if (ctx_info[c].state == CTX_READY) begin
+              seen_abort_ready++;
+            end else if (cd_active && cd_tag == jobs[job].tag) begin
+              seen_abort_draining++;
+              if (!drain_done) cancel_drain_at = cycle + 1;
+            end else if ((cr_read || cr_fill) && cr_tag == jobs[job].tag) begin
+              seen_abort_restoring++;
+              if (!restore_done) cancel_restore_at = cycle + 1;
+            end else if (s_version >= 0 && s_version / 256 == job) begin
+              seen_abort_staged++;
+            end
             due_at[c]        = cycle + 1;
             clear_at[c]      = cycle + 1;
           end
