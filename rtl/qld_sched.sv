@@ -205,6 +205,7 @@ module qld_sched
     assign load_hit[c]    = load_end_valid_i && (load_end_tag_i == ctx_q[c].tag)
                             && (ctx_q[c].state == CTX_LOADING);
   end
+
   // ---------------------------------------------------------------------------
   // Fair share and pick order
   // ---------------------------------------------------------------------------
