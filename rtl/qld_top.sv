@@ -66,13 +66,7 @@ module qld_top
   desc_t        [NUM_QUEUES-1:0]                             head_desc;
   logic         [NUM_QUEUES-1:0][      SEQ_W-1:0]            head_seq;
   logic         [NUM_QUEUES-1:0]                             head_pop;
-  reason_e      [NUM_QUEUES-1:0]                             head_reason;
-  logic                                                      abort_valid;
-  logic         [   QUEUE_W-1:0]                             abort_queue;
-  logic         [CODE_SLOTS-1:0]                             code_busy;
   logic                                                      stray;
-  logic                                                      load_end_valid;
-  reason_e                                                   load_end_reason;
   logic                                                      record_valid;
   queue_cfg_t   [NUM_QUEUES-1:0]                             queue_cfg;
   code_cfg_t    [CODE_SLOTS-1:0]                             code_cfg;
@@ -91,8 +85,13 @@ module qld_top
   logic                                                      admit_valid;
   logic         [     CTX_W-1:0]                             admit_ctx;
   logic         [     TBL_W-1:0]                             admit_tbl;
-  logic                                                      load_done;
-  tag_t                                                      load_done_tag;
+  logic                                                      load_end_valid;
+  tag_t                                                      load_end_tag;
+  reason_e                                                   load_end_reason;
+  reason_e      [NUM_QUEUES-1:0]                             head_reason;
+  logic                                                      abort_valid;
+  logic         [   QUEUE_W-1:0]                             abort_queue;
+  logic         [CODE_SLOTS-1:0]                             code_busy;
   logic         [   NUM_CTX-1:0][      COL_W-1:0]            load_cols;
 
   logic                                                      pass_start;
@@ -109,7 +108,8 @@ module qld_top
   pass_result_t                                              pass_result;
   logic                                                      restore_valid;
   tag_t                                                      restore_tag;
-  logic                                                      s_cancel;
+  logic                                                      s_cancel_drain;
+  logic                                                      s_cancel_restore;
   logic                                                      s_loaded;
   tag_t                                                      s_loaded_tag;
   logic                                                      drain_done;
@@ -156,6 +156,7 @@ module qld_top
   tag_t                                                      hd_rd_tag;
   logic         [     COL_W-1:0]                             hd_rd_addr;
   logic         [         Z-1:0]                             hd_rdata;
+  logic         [   NUM_CTX-1:0]                             out_started;
   logic                                                      release_valid;
   logic         [     CTX_W-1:0]                             release_ctx;
 
@@ -231,13 +232,6 @@ module qld_top
   // A status beat leaving ends one job of its queue
   assign record_valid    = m_axis_tvalid_o && m_axis_tready_i && m_axis_tuser_o.status;
 
-  // The loader and scheduler of this tree do not drive these nets yet, so
-  // they are held inactive here
-  assign code_busy       = '0;
-  assign stray           = 1'b0;
-  assign load_end_valid  = 1'b0;
-  assign load_end_reason = REASON_NONE;
-
   qld_sched #(
       .NUM_CTX   (NUM_CTX),
       .NUM_QUEUES(NUM_QUEUES)
@@ -247,11 +241,15 @@ module qld_top
       .head_valid_i       (head_valid),
       .head_desc_i        (head_desc),
       .head_seq_i         (head_seq),
+      .head_reason_i      (head_reason),
       .head_pop_o         (head_pop),
       .queue_cfg_i        (queue_cfg),
       .code_cfg_i         (code_cfg),
       .sched_cfg_i        (sched_cfg),
+      .abort_valid_i      (abort_valid),
+      .abort_queue_i      (abort_queue),
       .ctx_info_o         (ctx_info),
+      .code_busy_o        (code_busy),
       .admit_valid_o      (admit_valid),
       .admit_ctx_o        (admit_ctx),
       .admit_tbl_o        (admit_tbl),
@@ -259,8 +257,9 @@ module qld_top
       .sreq_ready_i       (sreq_ready_i),
       .sreq_o             (sreq_o),
       .load_cols_i        (load_cols),
-      .load_done_i        (load_done),
-      .load_done_tag_i    (load_done_tag),
+      .load_end_valid_i   (load_end_valid),
+      .load_end_tag_i     (load_end_tag),
+      .load_end_reason_i  (load_end_reason),
       .pass_start_o       (pass_start),
       .pass_cmd_o         (pass_cmd),
       .seq_ready_i        (seq_ready),
@@ -272,11 +271,13 @@ module qld_top
       .pass_result_i      (pass_result),
       .restore_valid_o    (restore_valid),
       .restore_tag_o      (restore_tag),
-      .s_cancel_o         (s_cancel),
+      .s_cancel_drain_o   (s_cancel_drain),
+      .s_cancel_restore_o (s_cancel_restore),
       .s_loaded_i         (s_loaded),
       .s_loaded_tag_i     (s_loaded_tag),
       .drain_done_i       (drain_done),
       .restore_done_i     (restore_done),
+      .out_started_i      (out_started),
       .release_valid_i    (release_valid),
       .release_ctx_i      (release_ctx),
       .perf_snapshot_i    (perf_snapshot),
@@ -313,9 +314,13 @@ module qld_top
       .chan_wr_data_o (chan_wr_data),
       .chan_wr_ready_i(chan_wr_ready),
       .load_cols_o    (load_cols),
-      .load_done_o    (load_done),
-      .load_done_tag_o(load_done_tag)
+      .load_done_o    (load_end_valid),
+      .load_done_tag_o(load_end_tag)
   );
+
+  // Until the loader reports failed loads these nets hold their idle values
+  assign load_end_reason = REASON_NONE;
+  assign stray           = 1'b0;
 
   qld_seq #(
       .NUM_CTX(NUM_CTX)
@@ -372,8 +377,8 @@ module qld_top
       .pass_result_o      (pass_result),
       .restore_valid_i    (restore_valid),
       .restore_tag_i      (restore_tag),
-      .s_cancel_drain_i   (s_cancel),
-      .s_cancel_restore_i (s_cancel),
+      .s_cancel_drain_i   (s_cancel_drain),
+      .s_cancel_restore_i (s_cancel_restore),
       .s_loaded_o         (s_loaded),
       .s_loaded_tag_o     (s_loaded_tag),
       .drain_done_o       (drain_done),
@@ -514,6 +519,7 @@ module qld_top
       .m_axis_tdata_o (m_axis_tdata_o),
       .m_axis_tuser_o (m_axis_tuser_o),
       .m_axis_tlast_o (m_axis_tlast_o),
+      .started_o      (out_started),
       .release_valid_o(release_valid),
       .release_ctx_o  (release_ctx)
   );
