@@ -47,12 +47,16 @@ module qld_ctxmem
     input  logic [COL_W-1:0] hd_rd_addr_i,
     output logic [    Z-1:0] hd_rdata_o,
 
-    // Channel writes from the loader
-    input  logic                        chan_wr_valid_i,
-    input  tag_t                        chan_wr_tag_i,
-    input  logic [COL_W-1:0]            chan_wr_addr_i,
-    input  logic [    Z-1:0][LLR_W-1:0] chan_wr_data_i,
-    output logic                        chan_wr_ready_o,
+    // Channel writes and merges from the loader
+    input  logic                                   chan_wr_valid_i,
+    input  tag_t                                   chan_wr_tag_i,
+    input  logic [      COL_W-1:0]                 chan_wr_addr_i,
+    input  logic                                   chan_wr_merge_i,
+    input  logic                                   chan_wr_map_i,
+    input  logic [          Z-1:0][LLR_W-1:0]      chan_wr_data_i,
+    input  logic [          Z-1:0]                 chan_wr_soft_i,
+    input  logic [LLR_ENTRIES-1:0][LLR_W-1:0]      chan_wr_table_i,
+    output logic                                   chan_wr_ready_o,
 
     // Save RAM for drain and restore
     input  logic               save_wr_valid_i,
@@ -68,6 +72,10 @@ module qld_ctxmem
   localparam logic [CTX_W-1:0] SELF = CTX_W'(INDEX);
   localparam int unsigned CHAN_W = Z * LLR_W;
   localparam int unsigned CHAN_AW = clog2_min1(MAX_COLS);
+  localparam int unsigned CHAN_BANKS = 2;
+  localparam int unsigned CHAN_BANK_DEPTH = MAX_COLS / CHAN_BANKS;
+  localparam int unsigned CHAN_BANK_AW = clog2_min1(CHAN_BANK_DEPTH);
+  localparam int unsigned IDX_W = $clog2(LLR_ENTRIES);
   localparam int unsigned SIGN_BANKS = 2;
   localparam int unsigned SIGN_AW = clog2_min1(SIGN_BANK_DEPTH);
 
@@ -98,44 +106,112 @@ module qld_ctxmem
     assign sign_wr_hit[lane] = sign_wr_valid_i[lane] && (sign_wr_tag_i.ctx == SELF);
   end
 
-  // The decoder read has priority, so a loader write that meets it waits
-  assign chan_wr_ready_o = !(chan_wr_hit && chan_rd_hit);
-
   // ---------------------------------------------------------------------------
-  // Channel RAM
+  // Channel RAM, even and odd columns
   // ---------------------------------------------------------------------------
-  logic               chan_en;
-  logic               chan_we;
-  logic [CHAN_AW-1:0] chan_addr;
-  logic [ CHAN_W-1:0] chan_ram_rdata;
-  logic               chan_rd_q;
+  // A merge reads its word in one cycle and writes it back in the next. The
+  // columns of one plane alternate banks, so the next merge reads the other
+  // bank while the write-back runs. The write-back cannot wait, so it owns its
+  // bank. The decoder read comes next, and a loader request that meets either
+  // waits a cycle. Soft loads never chase, so a write-back never meets a read.
+  logic                                          chan_rd_bank;
+  logic                                          chan_op_bank;
+  logic                                          chan_op_go;
+  logic                                          merge_q;
+  logic                                          merge_map_q;
+  tag_t                                          merge_tag_q;
+  logic                                          merge_bank_q;
+  logic            [CHAN_BANK_AW-1:0]            merge_addr_q;
+  logic            [           Z-1:0]            merge_soft_q;
+  logic            [ LLR_ENTRIES-1:0][LLR_W-1:0] merge_table_q;
+  logic            [           Z-1:0][LLR_W-1:0] merge_word;
+  logic            [           Z-1:0][LLR_W-1:0] merged;
+  logic            [  CHAN_BANKS-1:0]            chan_rd_use;
+  logic            [  CHAN_BANKS-1:0]            chan_wb_use;
+  logic            [  CHAN_BANKS-1:0]            chan_op_use;
+  logic            [  CHAN_BANKS-1:0][    CHAN_W-1:0] chan_bank_rdata;
+  logic                                          chan_rd_q;
+  logic                                          chan_rd_bank_q;
 
-  assign chan_en   = chan_rd_hit || chan_wr_hit;
-  assign chan_we   = !chan_rd_hit;
-  assign chan_addr = chan_rd_hit ? CHAN_AW'(slot_i.col) : CHAN_AW'(chan_wr_addr_i);
+  assign chan_rd_bank = slot_i.col[0];
+  assign chan_op_bank = chan_wr_addr_i[0];
 
-  qld_ram_sp #(
-      .WORDS     (MAX_COLS),
-      .WIDTH     (CHAN_W),
-      .HOLD_RDATA(1'b0)
-  ) u_chan_ram (
-      .clk_i  (clk_i),
-      .en_i   (chan_en),
-      .we_i   (chan_we),
-      .addr_i (chan_addr),
-      .wdata_i(chan_wr_data_i),
-      .rdata_o(chan_ram_rdata)
-  );
+  assign chan_wr_ready_o = !(chan_wr_hit && ((chan_rd_hit && chan_rd_bank == chan_op_bank)
+                                             || (merge_q && merge_bank_q == chan_op_bank)));
+  assign chan_op_go = chan_wr_hit && chan_wr_ready_o;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      chan_rd_q <= 1'b0;
+      merge_q        <= 1'b0;
+      merge_map_q    <= 1'b0;
+      merge_tag_q    <= '0;
+      merge_bank_q   <= 1'b0;
+      merge_addr_q   <= '0;
+      chan_rd_q      <= 1'b0;
+      chan_rd_bank_q <= 1'b0;
     end else begin
-      chan_rd_q <= chan_rd_hit;
+      merge_q        <= chan_op_go && chan_wr_merge_i;
+      chan_rd_q      <= chan_rd_hit;
+      chan_rd_bank_q <= chan_rd_bank;
+      if (chan_op_go && chan_wr_merge_i) begin
+        merge_map_q  <= chan_wr_map_i;
+        merge_tag_q  <= chan_wr_tag_i;
+        merge_bank_q <= chan_op_bank;
+        merge_addr_q <= CHAN_BANK_AW'(chan_wr_addr_i[COL_W-1:1]);
+      end
     end
   end
 
-  assign chan_rdata_o = chan_rd_q ? chan_ram_rdata : '0;
+  always_ff @(posedge clk_i) begin
+    if (chan_op_go && chan_wr_merge_i) begin
+      merge_soft_q  <= chan_wr_soft_i;
+      merge_table_q <= chan_wr_table_i;
+    end
+  end
+
+  // Merge state holds the table index, hard bit above the soft count
+  assign merge_word = chan_bank_rdata[merge_bank_q];
+
+  always_comb begin
+    for (int i = 0; i < Z; i++) begin
+      logic [IDX_W-1:0] index;
+      index = merge_word[i][IDX_W-1:0] + IDX_W'(merge_soft_q[i]);
+      merged[i] = merge_map_q ? merge_table_q[index] : LLR_W'(index);
+    end
+  end
+
+  for (genvar bank = 0; bank < CHAN_BANKS; bank++) begin : g_chan_bank
+    logic                    bank_en;
+    logic                    bank_we;
+    logic [CHAN_BANK_AW-1:0] bank_addr;
+    logic [      CHAN_W-1:0] bank_wdata;
+
+    assign chan_rd_use[bank] = chan_rd_hit && (chan_rd_bank == bank[0]);
+    assign chan_wb_use[bank] = merge_q && (merge_bank_q == bank[0]);
+    assign chan_op_use[bank] = chan_op_go && (chan_op_bank == bank[0]);
+
+    assign bank_en = chan_rd_use[bank] || chan_wb_use[bank] || chan_op_use[bank];
+    assign bank_we = chan_wb_use[bank] || (chan_op_use[bank] && !chan_wr_merge_i);
+    assign bank_addr = chan_wb_use[bank] ? merge_addr_q :
+        chan_rd_use[bank] ? CHAN_BANK_AW'(slot_i.col[COL_W-1:1]) :
+        CHAN_BANK_AW'(chan_wr_addr_i[COL_W-1:1]);
+    assign bank_wdata = chan_wb_use[bank] ? merged : chan_wr_data_i;
+
+    qld_ram_sp #(
+        .WORDS     (CHAN_BANK_DEPTH),
+        .WIDTH     (CHAN_W),
+        .HOLD_RDATA(1'b0)
+    ) u_chan_ram (
+        .clk_i  (clk_i),
+        .en_i   (bank_en),
+        .we_i   (bank_we),
+        .addr_i (bank_addr),
+        .wdata_i(bank_wdata),
+        .rdata_o(chan_bank_rdata[bank])
+    );
+  end
+
+  assign chan_rdata_o = chan_rd_q ? chan_bank_rdata[chan_rd_bank_q] : '0;
 
   // ---------------------------------------------------------------------------
   // Sign RAMs, two banks per lane
@@ -275,6 +351,8 @@ module qld_ctxmem
   // Port conflicts and address ranges
   // ---------------------------------------------------------------------------
   `QLD_ASSERT(a_sign_bank_clash, (sign_rd_bank & sign_wr_bank) == '0)
+  `QLD_ASSERT(a_chan_bank_clash, (chan_rd_use & chan_wb_use) == '0)
+  `QLD_ASSERT(a_merge_owner, merge_q |-> owner_valid_i && merge_tag_q == owner_i)
   `QLD_ASSERT(a_hd_clash, !(hd_wr_hit && hd_rd_hit))
   `QLD_ASSERT(a_save_clash, !(save_wr_hit && save_rd_hit))
   `QLD_ASSERT(a_chan_rd_range, chan_rd_hit |-> slot_i.col < COL_W'(MAX_COLS))
@@ -290,6 +368,8 @@ module qld_ctxmem
   end
 
   `QLD_ASSERT_KNOWN(a_chan_wr_ready_known, chan_wr_ready_o)
-  `QLD_COVER(c_chan_wr_wait, chan_wr_hit && chan_rd_hit)
+  `QLD_COVER(c_chan_wr_wait, chan_wr_hit && !chan_wr_ready_o)
+  `QLD_COVER(c_chan_rd_beside_wr, chan_op_go && chan_rd_hit)
+  `QLD_COVER(c_merge_beside_wb, chan_op_go && chan_wr_merge_i && merge_q)
 
 endmodule

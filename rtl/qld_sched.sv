@@ -353,7 +353,7 @@ module qld_sched
   for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_queue_ok
     assign queue_ok[q] = head_valid_i[q] && queue_cfg_i[q].enable
                          && code_cfg_i[head_desc_i[q].code].enable
-                         && (head_desc_i[q].sense == SENSE_HARD);
+                         && (head_desc_i[q].sense <= SENSE_SOFT3);
     assign queue_latency[q] = queue_cfg_i[q].latency;
   end
 

@@ -85,6 +85,13 @@ module qld_top
   logic         [     TBL_W-1:0]                             admit_tbl;
   logic                                                      load_done;
   tag_t                                                      load_done_tag;
+  logic                                                      load_end_valid;
+  tag_t                                                      load_end_tag;
+  reason_e                                                   load_end_reason;
+  // Taken by the register file once its error status is built
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                                      stray;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic         [   NUM_CTX-1:0][      COL_W-1:0]            load_cols;
 
   logic                                                      pass_start;
@@ -110,7 +117,11 @@ module qld_top
   logic                                                      chan_wr_valid;
   tag_t                                                      chan_wr_tag;
   logic         [     COL_W-1:0]                             chan_wr_addr;
+  logic                                                      chan_wr_merge;
+  logic                                                      chan_wr_map;
   logic         [         Z-1:0][      LLR_W-1:0]            chan_wr_data;
+  logic         [         Z-1:0]                             chan_wr_soft;
+  logic         [LLR_ENTRIES-1:0][      LLR_W-1:0]           chan_wr_table;
   logic                                                      chan_wr_ready;
 
   logic         [         Z-1:0][      LLR_W-1:0]            chan_rdata;
@@ -267,28 +278,39 @@ module qld_top
       .Z      (Z),
       .NUM_CTX(NUM_CTX)
   ) u_llrmap (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .s_axis_tvalid_i(s_axis_tvalid_i),
-      .s_axis_tready_o(s_axis_tready_o),
-      .s_axis_tdata_i (s_axis_tdata_i),
-      .s_axis_tuser_i (s_axis_tuser_i),
-      .s_axis_tlast_i (s_axis_tlast_i),
-      .ctx_info_i     (ctx_info),
-      .code_cfg_i     (code_cfg),
-      .llr_tables_i   (llr_tables),
-      .admit_valid_i  (admit_valid),
-      .admit_ctx_i    (admit_ctx),
-      .admit_tbl_i    (admit_tbl),
-      .chan_wr_valid_o(chan_wr_valid),
-      .chan_wr_tag_o  (chan_wr_tag),
-      .chan_wr_addr_o (chan_wr_addr),
-      .chan_wr_data_o (chan_wr_data),
-      .chan_wr_ready_i(chan_wr_ready),
-      .load_cols_o    (load_cols),
-      .load_done_o    (load_done),
-      .load_done_tag_o(load_done_tag)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .s_axis_tvalid_i  (s_axis_tvalid_i),
+      .s_axis_tready_o  (s_axis_tready_o),
+      .s_axis_tdata_i   (s_axis_tdata_i),
+      .s_axis_tuser_i   (s_axis_tuser_i),
+      .s_axis_tlast_i   (s_axis_tlast_i),
+      .ctx_info_i       (ctx_info),
+      .code_cfg_i       (code_cfg),
+      .llr_tables_i     (llr_tables),
+      .admit_valid_i    (admit_valid),
+      .admit_ctx_i      (admit_ctx),
+      .admit_tbl_i      (admit_tbl),
+      .load_timeout_i   (sched_cfg.load_timeout),
+      .chan_wr_valid_o  (chan_wr_valid),
+      .chan_wr_tag_o    (chan_wr_tag),
+      .chan_wr_addr_o   (chan_wr_addr),
+      .chan_wr_merge_o  (chan_wr_merge),
+      .chan_wr_map_o    (chan_wr_map),
+      .chan_wr_data_o   (chan_wr_data),
+      .chan_wr_soft_o   (chan_wr_soft),
+      .chan_wr_table_o  (chan_wr_table),
+      .chan_wr_ready_i  (chan_wr_ready),
+      .load_cols_o      (load_cols),
+      .load_end_valid_o (load_end_valid),
+      .load_end_tag_o   (load_end_tag),
+      .load_end_reason_o(load_end_reason),
+      .stray_o          (stray)
   );
+
+  // Only a complete load reaches the scheduler until it takes load_end_*
+  assign load_done     = load_end_valid && (load_end_reason == REASON_NONE);
+  assign load_done_tag = load_end_tag;
 
   qld_seq #(
       .NUM_CTX(NUM_CTX)
@@ -437,7 +459,11 @@ module qld_top
         .chan_wr_valid_i(chan_wr_valid),
         .chan_wr_tag_i  (chan_wr_tag),
         .chan_wr_addr_i (chan_wr_addr),
+        .chan_wr_merge_i(chan_wr_merge),
+        .chan_wr_map_i  (chan_wr_map),
         .chan_wr_data_i (chan_wr_data),
+        .chan_wr_soft_i (chan_wr_soft),
+        .chan_wr_table_i(chan_wr_table),
         .chan_wr_ready_o(ctx_chan_wr_ready[ctx]),
         .save_wr_valid_i(save_wr_valid),
         .save_wr_tag_i  (save_wr_tag),
