@@ -161,11 +161,12 @@ of 1 means the cell was read as 1. The beat tag is given in Table 5.
    ==========  ======  ===================================================
 
 Beats move in segments of up to 16 beats of one plane of one load, and
-s_axis_tlast_i marks the last beat of every segment. The last beat of a plane
-always ends a segment. Within one load, planes arrive in order and beats in
-order within a plane. Segments of different loads may interleave. A beat whose
-load tag does not name a context that is loading, or whose generation is not
-the current one of that context, is dropped.
+s_axis_tlast_i marks the last beat of every segment. A segment may be shorter
+than 16 beats anywhere in a plane, and the last beat of a plane always ends a
+segment. Within one load, planes arrive in order and beats in order within a
+plane. Segments of different loads may interleave. s_axis_tready_o can drop
+for a cycle while a channel memory write waits, but no input check holds it
+low, so a bad beat never stops the stream for another load.
 
 4.3 LLR Mapping
 ---------------
@@ -176,6 +177,88 @@ the signed 4-bit entry at that index of the job's LLR table. The table is copied
 into the context when the job is admitted, so later table writes do not affect
 it. Every entry with index 4 or above must be negative and every other entry
 must be zero or positive, so the sign of an LLR always equals the hard read.
+
+4.4 Input Checks
+----------------
+
+Every beat is attributed to a load by its own tag alone, never by the segment
+that carries it. An error in one load therefore never moves a beat into
+another load, and a segment that runs past an error keeps counting against
+the load its beats name.
+
+A load is open from the admission of its job (one cycle before sreq_valid_o
+rises with its request) until it ends. While it is open it keeps a position,
+the plane and beat it expects next, which starts at plane 0, beat 0. Every
+beat of the load moves the position on by one, to the next beat of the plane
+or to beat 0 of the next plane after beat cols - 1, whether the beat passed
+its checks or not. The load also counts the beats of its current segment,
+from the beat after its latest s_axis_tlast_i.
+
+The checks are made in the order of Table 5a on every beat, and the first
+that applies decides its outcome. A beat that belongs to an open load and
+passes every check is written to the channel memory of the load's context.
+
+.. table:: Table 5a. Input checks
+
+   ===  ========================================================  ==========================================
+   #    Condition                                                 Outcome
+   ===  ========================================================  ==========================================
+   1    tag.ctx is NUM_CTX or above, or no load of context        Stray. Dropped, counted in STRAY_COUNT,
+        tag.ctx is open                                           ERR_STATUS.STRAY set
+   2    tag.gen is not the generation of the open load of         Stale. Same as stray
+        context tag.ctx
+   3    The load is already malformed                             Absorbed and not written
+   4    plane or beat differs from the position of the load       Load malformed, beat not written
+   5    The position is the last beat of a plane and              Load malformed, beat not written
+        s_axis_tlast_i is low
+   6    The beat is the 16th of its segment and s_axis_tlast_i    Load malformed, beat not written
+        is low
+   7    None of the above                                         Written
+   ===  ========================================================  ==========================================
+
+The job field of the tag is not checked. A stray or stale beat never counts
+toward any load, and a malformed load writes nothing more.
+
+As an example, take a hard load of 144 columns whose source leaves
+s_axis_tlast_i low on beat 15 of the first segment and goes on with beats 16
+to 143 in segments of 16. Beat 15 makes the load malformed (check 6), and the
+128 later beats are absorbed (check 3). The load then ends with reason INPUT
+once beat 143 has arrived. If the source instead skips beat 15, beat 16 takes
+position 15 and makes the load malformed (check 4), only 143 beats arrive, and
+the load ends by its timer with reason INPUT.
+
+4.5 Load End
+------------
+
+A load ends in one of the ways of Table 5b, and its job then goes on as the
+table gives. Every later beat with its tag is stray (check 1 of Table 5a).
+
+.. table:: Table 5b. Load end
+
+   ======================================  ==========  ===========================================
+   Event                                   Reason      Job
+   ======================================  ==========  ===========================================
+   Beat number (planes_m1 + 1) x cols of   none        Decodes
+   the load arrives, no check failed
+   Beat number (planes_m1 + 1) x cols of   INPUT       Ends ABORTED with reason INPUT, no decode
+   the load arrives, a check failed
+   Timer expires, no check failed          TIMEOUT     Ends ABORTED with reason TIMEOUT, no decode
+   Timer expires, a check failed           INPUT       Ends ABORTED with reason INPUT, no decode
+   ======================================  ==========  ===========================================
+
+The timer of a load counts the cycles since the latest transfer of a beat
+with its tag (tag.ctx and the current tag.gen) on the sense stream, or since
+its admission. The load ends in cycle T when no such beat is transferred in
+cycles T - LOAD_TIMEOUT to T and all of those cycles come after the one in
+which sreq_valid_o rises with its request. The timer therefore also runs
+while the request waits for sreq_ready_i. LOAD_TIMEOUT should be 16 or more.
+With a smaller value a load can end while one of its beats is still inside
+the block, and that beat is then dropped.
+
+A reset ends every open load without a status record. The generation count
+restarts with it, so the sense source must discard the requests it holds when
+the block is reset. A beat sent after the reset with a tag from before it can
+otherwise land in a new load of the same context.
 
 5. Output
 =========

@@ -13,13 +13,13 @@ that are not built yet are listed too, because the requirements ask for them.
    ===  ================================================  ==================================================================
    #    Item                                              Reason
    ===  ================================================  ==================================================================
-   1    SOFT1, SOFT2 and SOFT3 jobs are not decoded       Soft-plane merging in qld_llrmap is not built, so the scheduler
-        (top-soft fails)                                  leaves soft descriptors at the head of their queue
    2    Bad descriptors do not complete ABORTED with      The DESC path is not built. A descriptor with a disabled code slot
         reason DESC (top-bad-desc fails)                  or an invalid sense mode waits at its queue head and blocks that
                                                           queue
-   3    Stall stop, load timeout, sense input checks and  Not built yet in RTL. The model implements the stall rule
-        stray-beat counters
+   3    Stall stop, the end of a failed load, and the     Not built yet in RTL. qld_llrmap checks every sense beat and
+        stray and error registers                         reports each load end with its reason, but qld_sched takes only
+                                                          complete loads, so a malformed or silent load leaves its job
+                                                          LOADING and its context held. The model implements the stall rule
    4    Queue abort, code-slot in-use counts and          Not built yet. Disabling a code slot that a job still uses trips
         interrupts                                        an assertion in qld_seq
    5    A descriptor naming a queue at or above           The specified outcome (ABORTED with reason DESC) belongs to the
@@ -32,8 +32,8 @@ that are not built yet are listed too, because the requirements ask for them.
    8    s_cancel_i stops a drain and a restore together   The scheduler never starts a restore beside a drain whose job can
                                                           still end, which holds while no abort exists. Queue abort will
                                                           need a cancel that names one transfer
-   9    A failed chased load does not release its pass    Marking every column written on a failed load belongs to the sense
-                                                          input checks of item 3
+   9    A failed chased load does not release its pass    qld_llrmap shows every column written once a load fails, so the
+                                                          chased pass runs out, but its job stays LOADING (item 3)
    10   Fair share is outside 10% of the weight share in  Worst errors measured: 459% for weight-1 queue 15 in the team's
         every share scenario                              run and 60.9% for two queues at weights 3:1 (make target-share),
                                                           46.5% in top-share. Passes are picked whole and jobs admitted

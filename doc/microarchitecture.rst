@@ -21,8 +21,8 @@ circulants, one per lane. Table 1 lists the units.
                 ownership, chasing, termination
    qld_share    Queue deficits, rounds, pick order, token bucket, credit
                 totals and performance counters
-   qld_llrmap   Sense beats to channel LLR words, per-context table copies,
-                load progress
+   qld_llrmap   Sense beat checks, load timers and load ends, soft-plane
+                merge requests, per-context table copies, load progress
    qld_seq      Code-table RAMs, slot fetch and issue, chase check, bank F
                 load strobe
    qld_cnu      Banks F, B and S, c2v generation, accumulation, sign writes,
@@ -316,9 +316,15 @@ given up clears the flag.
 6.1 Load Progress
 -----------------
 
-qld_llrmap counts the plane 0 beats of each context that are written in column
-order and drives the count on load_cols_o. The count returns to zero when the
-context is admitted. A beat out of order does not advance it.
+qld_llrmap drives on load_cols_o, for every context, the number of block
+columns whose final LLRs are written. The final plane is plane 0 of a hard
+load and the last plane of a soft load. A clean load writes its columns in
+order, so the count is also the first column not yet written. It returns to
+zero at admission. A plain write counts from the cycle after it is made, and a
+mapping merge one cycle later, once its write-back is done (section 8.3). When
+a load fails a check or times out, the count is set to cols of its code at
+once, so a pass that chases it runs out, and the scheduler discards its
+result when the job ends.
 
 6.2 Issue Check
 ---------------
@@ -332,12 +338,13 @@ returning, and the table stays free for APB accesses while a chased pass stalls.
 The two slots of a split column share one column, and the second always follows
 the first in the next cycle.
 
-When the loader write and the decoder read meet on the channel RAM of one
-context, qld_ctxmem gives the read the port and the loader holds its beat for a
-cycle. Every column of a chased load takes one write cycle and one read cycle of
-that port, so a chase that keeps up with its load issues at most one slot every
-two cycles. A chase therefore ends no earlier than a pass started after the
-load, and its gain is the pipeline slot it claims at the boundary.
+When the loader write and the decoder read meet on one channel RAM bank of a
+context, qld_ctxmem gives the read the bank and the loader holds its beat for a
+cycle. The banks hold even and odd columns (section 8.3), so a chase that keeps
+up with its load reads one bank while the loader writes the other. A chase
+still ends no earlier than a pass started after the load, because it cannot
+overtake the sense stream, and its gain is the pipeline slot it claims at the
+boundary.
 
 6.3 Giving Up
 -------------
@@ -399,3 +406,145 @@ latency-class packet is ready. It keeps the column at which the packet resumes
 for each context. A context stays DONE until its status beat has left, and
 output back-pressure therefore holds only the contexts whose packets wait.
 
+8. Sense Input
+==============
+
+8.1 Beat Path
+-------------
+
+qld_llrmap takes one sense beat per cycle through the stages of Table 7. The
+input buffer holds two beats, so s_axis_tready_o comes from flops alone and a
+channel RAM wait never reaches the stream port in the same cycle.
+
+.. table:: Table 7. Beat path
+
+   ============  ==============================================================
+   Stage         Work
+   ============  ==============================================================
+   Buffer        Two entries. Each transfer that names an open load with its
+                 current generation clears that load's timer
+   Check         Context lookup by tag.ctx, the checks of the interface
+                 specification (section 4.4), position and segment update,
+                 plane 0 mapping. A stray or stale beat leaves here
+   Write         Channel request to qld_ctxmem, held until chan_wr_ready_i.
+                 A beat that is not written passes in one cycle
+   Write-back    Merges only, in qld_ctxmem one cycle after the request is
+                 taken
+   ============  ==============================================================
+
+A beat that reaches the check stage is decided from the load state of its
+context alone. The state of one context changes only with its own beats and
+timer, so beats of other loads that meet an error are never held or moved.
+
+8.2 Channel Word
+----------------
+
+While a soft load runs, every 4-bit channel entry holds merge state in place
+of an LLR. The merge state is the table index of the bit so far, the hard bit
+h above the count of soft planes that are 1 (bit 3 is 0). Table 8 gives the
+content of an entry after each plane, where sk is the bit of soft plane k.
+
+.. table:: Table 8. Channel entry during a load
+
+   ==========  =========  ===========  ===========  =========================
+   Sense mode  Plane 0    Plane 1      Plane 2      Plane 3
+   ==========  =========  ===========  ===========  =========================
+   HARD        table[4h]
+   SOFT1       4h         table[4h +
+                          s1]
+   SOFT2       4h         4h + s1      table[4h +
+                                       s1 + s2]
+   SOFT3       4h         4h + s1      4h + s1 +    table[4h + s1 + s2 + s3]
+                                       s2
+   ==========  =========  ===========  ===========  =========================
+
+The table is the copy taken into the context at admission. It travels with
+every mapping merge request, so qld_ctxmem needs no table of its own.
+
+8.3 Channel RAM Banks
+---------------------
+
+The channel RAM of each context is split by column into an even bank and an
+odd bank of MAX_COLS / 2 words each. qld_llrmap sends one of the requests of
+Table 9 per beat.
+
+.. table:: Table 9. Channel requests
+
+   ===========  ===============  =============  ===========================================
+   Request      chan_wr_merge_i  chan_wr_map_i  Access
+   ===========  ===============  =============  ===========================================
+   Write        0                0              Writes chan_wr_data_i when taken
+   Merge        1                0              Reads the word when taken, writes back
+                                                index + soft bit in the next cycle
+   Map          1                1              As merge, writes back
+                                                table[index + soft bit]
+   ===========  ===============  =============  ===========================================
+
+A write-back cannot wait, because the read data of the bank is defined only
+in the cycle after the read. It therefore owns its bank, the decoder read
+comes next, and a loader request whose bank is busy waits with
+chan_wr_ready_o low. The beats of one plane alternate banks, so a soft load
+merges at one beat per cycle. A clean load waits only where the first beat of
+a plane directly follows the last beat of the previous plane and cols is odd,
+or where the decoder read of a chased hard load uses the same bank. Soft loads
+never chase, so a write-back never meets a decoder read (a_chan_bank_clash).
+
+At Z = 256 each bank is 80 words of 1,024 bits. The RAM wrapper maps it to
+sixteen 128 x 64 macros, 32 a context. That holds the same 262,144 macro bits
+as one 160-word RAM on four 256 x 256 macros, in about 30% more macro area
+with halos.
+
+8.4 Load State
+--------------
+
+qld_llrmap keeps the registers of Table 10 for every context.
+
+.. table:: Table 10. Load state per context
+
+   ==============  =========  ======================================================
+   Register        Bits       Meaning
+   ==============  =========  ======================================================
+   loading_q       1          Load open
+   setup_q         1          First cycle after admission, while generation, plane
+                              count and cols are taken from the context table
+   gen_q           GEN_W      Generation of the open load
+   last_plane_q    2          planes_m1 of the load
+   last_beat_q     8          cols - 1 of the code
+   plane_q         2          Plane expected next
+   beat_q          8          Beat expected next
+   seg_q           4          Beats of the current segment before this one
+   bad_q           1          Load malformed
+   idle_q          TIMEOUT_W  Load timer, held once it reaches LOAD_TIMEOUT
+   cols_q          8          Load progress (section 6.1)
+   end_pend_q      1          Load end waiting to be reported
+   end_reason_q    3          Its reason
+   ==============  =========  ======================================================
+
+The position advances on every beat of the load, so a malformed load still
+ends after (planes_m1 + 1) x cols beats. A beat of a load that times out
+while the beat waits in the write stage is not written.
+
+8.5 Load End
+------------
+
+Table 11 lists the loader's ports for load ends and dropped beats.
+
+.. table:: Table 11. Load end ports of qld_llrmap
+
+   ==================  =====  =========  =========================================================
+   Port                Dir    Type       Function
+   ==================  =====  =========  =========================================================
+   load_timeout_i      in     20 bits    LOAD_TIMEOUT, from sched_cfg_t.load_timeout
+   load_end_valid_o    out    1          One pulse per admitted load
+   load_end_tag_o      out    tag_t      Tag of the load that ended
+   load_end_reason_o   out    reason_e   REASON_NONE, REASON_INPUT or REASON_TIMEOUT
+   stray_o             out    1          One pulse per stray or stale beat dropped
+   ==================  =====  =========  =========================================================
+
+The end of a written load is recorded when its last request leaves the write
+stage, and the end of a malformed or timed-out load when it is decided. Ends
+of several contexts can fall in one cycle, so each waits in end_pend_q, and
+the lowest context is reported first, one a cycle. load_end_valid_o is
+registered, so the last channel write of a load, write-back included, is done
+by the cycle in which its end is reported. A context is admitted again only
+after its end has been reported.
