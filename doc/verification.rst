@@ -60,6 +60,8 @@ dv/builds.mk. Table 2 lists them.
    unit-cnu             several    Banks, moves, drain and restore, c2v, check state
    unit-perm            several    Every shift both ways, back to back, resets
    unit-vnu             several    Posterior, v2c, clamps, split columns, flips
+   unit-llrmap          two        Sense checks, stray and stale beats, timeouts, soft-plane
+                                   merge, chase reads, resets (qld_llrmap with qld_ctxmem)
    top-team             default    The team's run (60 frames in CI)
    top-random           default    Random hard jobs, back-pressure, input gaps
    top-error-free       default    Error-free frames stop after pass 0
@@ -70,7 +72,7 @@ dv/builds.mk. Table 2 lists them.
    top-rotate4          default    Four contexts rotating, terminal results at switches
    top-regs             default    Register read-back and error responses
    top-bad-desc         default    Bad descriptors (feature not built, known failure)
-   top-soft             default    Soft sensing (feature not built, known failure)
+   top-soft             default    SOFT1 to SOFT3 jobs with interleaved loads
    top-z64-two-ctx      z64        Two contexts alternating for more than 60 passes each
    top-z64-random       z64        Random jobs, two codes, back-pressure
    top-z64-reset        z64        Resets in mid-traffic, access in the first cycle after

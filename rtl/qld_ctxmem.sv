@@ -48,15 +48,15 @@ module qld_ctxmem
     output logic [    Z-1:0] hd_rdata_o,
 
     // Channel writes and merges from the loader
-    input  logic                                   chan_wr_valid_i,
-    input  tag_t                                   chan_wr_tag_i,
-    input  logic [      COL_W-1:0]                 chan_wr_addr_i,
-    input  logic                                   chan_wr_merge_i,
-    input  logic                                   chan_wr_map_i,
-    input  logic [          Z-1:0][LLR_W-1:0]      chan_wr_data_i,
-    input  logic [          Z-1:0]                 chan_wr_soft_i,
-    input  logic [LLR_ENTRIES-1:0][LLR_W-1:0]      chan_wr_table_i,
-    output logic                                   chan_wr_ready_o,
+    input  logic                              chan_wr_valid_i,
+    input  tag_t                              chan_wr_tag_i,
+    input  logic [      COL_W-1:0]            chan_wr_addr_i,
+    input  logic                              chan_wr_merge_i,
+    input  logic                              chan_wr_map_i,
+    input  logic [          Z-1:0][LLR_W-1:0] chan_wr_data_i,
+    input  logic [          Z-1:0]            chan_wr_soft_i,
+    input  logic [LLR_ENTRIES-1:0][LLR_W-1:0] chan_wr_table_i,
+    output logic                              chan_wr_ready_o,
 
     // Save RAM for drain and restore
     input  logic               save_wr_valid_i,
@@ -109,29 +109,27 @@ module qld_ctxmem
   // ---------------------------------------------------------------------------
   // Channel RAM, even and odd columns
   // ---------------------------------------------------------------------------
-  // A merge reads its word in one cycle and writes it back in the next. The
-  // columns of one plane alternate banks, so the next merge reads the other
-  // bank while the write-back runs. The write-back cannot wait, so it owns its
-  // bank. The decoder read comes next, and a loader request that meets either
-  // waits a cycle. Soft loads never chase, so a write-back never meets a read.
-  logic                                          chan_rd_bank;
-  logic                                          chan_op_bank;
-  logic                                          chan_op_go;
-  logic                                          merge_q;
-  logic                                          merge_map_q;
-  tag_t                                          merge_tag_q;
-  logic                                          merge_bank_q;
-  logic            [CHAN_BANK_AW-1:0]            merge_addr_q;
-  logic            [           Z-1:0]            merge_soft_q;
-  logic            [ LLR_ENTRIES-1:0][LLR_W-1:0] merge_table_q;
-  logic            [           Z-1:0][LLR_W-1:0] merge_word;
-  logic            [           Z-1:0][LLR_W-1:0] merged;
-  logic            [  CHAN_BANKS-1:0]            chan_rd_use;
-  logic            [  CHAN_BANKS-1:0]            chan_wb_use;
-  logic            [  CHAN_BANKS-1:0]            chan_op_use;
-  logic            [  CHAN_BANKS-1:0][    CHAN_W-1:0] chan_bank_rdata;
-  logic                                          chan_rd_q;
-  logic                                          chan_rd_bank_q;
+  // A merge writes back in the cycle after its read, when the read data is
+  // still valid, so the write-back owns its bank. The decoder read comes
+  // next, and a loader request that meets either waits a cycle.
+  logic                                chan_rd_bank;
+  logic                                chan_op_bank;
+  logic                                chan_op_go;
+  logic                                merge_q;
+  logic                                merge_map_q;
+  tag_t                                merge_tag_q;
+  logic                                merge_bank_q;
+  logic [CHAN_BANK_AW-1:0]             merge_addr_q;
+  logic [           Z-1:0]             merge_soft_q;
+  logic [ LLR_ENTRIES-1:0][ LLR_W-1:0] merge_table_q;
+  logic [           Z-1:0][ LLR_W-1:0] merge_word;
+  logic [           Z-1:0][ LLR_W-1:0] merged;
+  logic [  CHAN_BANKS-1:0]             chan_rd_use;
+  logic [  CHAN_BANKS-1:0]             chan_wb_use;
+  logic [  CHAN_BANKS-1:0]             chan_op_use;
+  logic [  CHAN_BANKS-1:0][CHAN_W-1:0] chan_bank_rdata;
+  logic                                chan_rd_q;
+  logic                                chan_rd_bank_q;
 
   assign chan_rd_bank = slot_i.col[0];
   assign chan_op_bank = chan_wr_addr_i[0];

@@ -35,15 +35,15 @@ module qld_llrmap
     input logic      [ TIMEOUT_W-1:0]                             load_timeout_i,
 
     // Channel RAM requests
-    output logic                                          chan_wr_valid_o,
-    output tag_t                                          chan_wr_tag_o,
-    output logic [      COL_W-1:0]                        chan_wr_addr_o,
-    output logic                                          chan_wr_merge_o,
-    output logic                                          chan_wr_map_o,
-    output logic [          Z-1:0][LLR_W-1:0]             chan_wr_data_o,
-    output logic [          Z-1:0]                        chan_wr_soft_o,
-    output logic [LLR_ENTRIES-1:0][LLR_W-1:0]             chan_wr_table_o,
-    input  logic                                          chan_wr_ready_i,
+    output logic                              chan_wr_valid_o,
+    output tag_t                              chan_wr_tag_o,
+    output logic [      COL_W-1:0]            chan_wr_addr_o,
+    output logic                              chan_wr_merge_o,
+    output logic                              chan_wr_map_o,
+    output logic [          Z-1:0][LLR_W-1:0] chan_wr_data_o,
+    output logic [          Z-1:0]            chan_wr_soft_o,
+    output logic [LLR_ENTRIES-1:0][LLR_W-1:0] chan_wr_table_o,
+    input  logic                              chan_wr_ready_i,
 
     // Load progress, in block columns whose final LLRs are written
     output logic [NUM_CTX-1:0][COL_W-1:0] load_cols_o,
@@ -125,58 +125,48 @@ module qld_llrmap
   // ---------------------------------------------------------------------------
   // Load state per context
   // ---------------------------------------------------------------------------
-  logic       [NUM_CTX-1:0]                loading_q;
-  logic       [NUM_CTX-1:0]                bad_q;
-  logic       [NUM_CTX-1:0]                setup_q;
-  logic       [NUM_CTX-1:0][    GEN_W-1:0] gen_q;
-  logic       [NUM_CTX-1:0][  PLANE_W-1:0] last_plane_q;
-  logic       [NUM_CTX-1:0][    COL_W-1:0] last_beat_q;
-  logic       [NUM_CTX-1:0][  PLANE_W-1:0] plane_q;
-  logic       [NUM_CTX-1:0][    COL_W-1:0] beat_q;
-  logic       [NUM_CTX-1:0][    SEG_W-1:0] seg_q;
-  logic       [NUM_CTX-1:0][TIMEOUT_W-1:0] idle_q;
-  logic       [NUM_CTX-1:0][    COL_W-1:0] cols_q;
-  logic       [NUM_CTX-1:0]                end_pend_q;
-  reason_e    [NUM_CTX-1:0]                end_reason_q;
+  logic        [NUM_CTX-1:0]                loading_q;
+  logic        [NUM_CTX-1:0]                bad_q;
+  logic        [NUM_CTX-1:0]                setup_q;
+  logic        [NUM_CTX-1:0][    GEN_W-1:0] gen_q;
+  logic        [NUM_CTX-1:0][  PLANE_W-1:0] last_plane_q;
+  logic        [NUM_CTX-1:0][    COL_W-1:0] last_beat_q;
+  logic        [NUM_CTX-1:0][  PLANE_W-1:0] plane_q;
+  logic        [NUM_CTX-1:0][    COL_W-1:0] beat_q;
+  logic        [NUM_CTX-1:0][    SEG_W-1:0] seg_q;
+  logic        [NUM_CTX-1:0][TIMEOUT_W-1:0] idle_q;
+  logic        [NUM_CTX-1:0][    COL_W-1:0] cols_q;
+  logic        [NUM_CTX-1:0]                end_pend_q;
+  reason_e     [NUM_CTX-1:0]                end_reason_q;
 
   // ---------------------------------------------------------------------------
   // Beat check
   // ---------------------------------------------------------------------------
-  // The load timer restarts on the stream transfer of a beat of the load, so
-  // a beat that waits inside the block does not count as silence
-  logic [NUM_CTX-1:0] transfer_hot;
-
-  for (genvar ctx = 0; ctx < NUM_CTX; ctx++) begin : g_transfer
-    assign transfer_hot[ctx] = accept && (s_axis_tuser_i.tag.ctx == CTX_W'(ctx))
-                               && (s_axis_tuser_i.tag.gen == gen_q[ctx]) && loading_q[ctx]
-                               && !setup_q[ctx];
-  end
-
   // The job field is carried for the sense source only
   /* verilator lint_off UNUSEDSIGNAL */
-  sense_user_t                          head_user;
+  sense_user_t                              head_user;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                 head_last;
-  logic        [      Z-1:0]            head_bits;
-  logic        [NUM_CTX-1:0]            head_hot;
-  logic                                 head_live;
-  llr_table_t                           head_table;
-  logic                                 head_bad;
-  logic        [  PLANE_W-1:0]          head_last_plane;
-  logic        [    COL_W-1:0]          head_last_beat;
-  logic        [  PLANE_W-1:0]          head_plane;
-  logic        [    COL_W-1:0]          head_beat;
-  logic        [    SEG_W-1:0]          head_seg;
-  logic                                 plane_end;
-  logic                                 load_end;
-  logic                                 order_ok;
-  logic                                 framing_ok;
-  logic                                 beat_bad;
-  logic                                 beat_write;
-  logic                                 beat_merge;
-  logic                                 beat_map;
-  logic                                 beat_final;
-  logic        [      Z-1:0][LLR_W-1:0] beat_data;
+  logic                                     head_last;
+  logic        [      Z-1:0]                head_bits;
+  logic        [NUM_CTX-1:0]                head_hot;
+  logic                                     head_live;
+  llr_table_t                               head_table;
+  logic                                     head_bad;
+  logic        [PLANE_W-1:0]                head_last_plane;
+  logic        [  COL_W-1:0]                head_last_beat;
+  logic        [PLANE_W-1:0]                head_plane;
+  logic        [  COL_W-1:0]                head_beat;
+  logic        [  SEG_W-1:0]                head_seg;
+  logic                                     plane_end;
+  logic                                     load_end;
+  logic                                     order_ok;
+  logic                                     framing_ok;
+  logic                                     beat_bad;
+  logic                                     beat_write;
+  logic                                     beat_merge;
+  logic                                     beat_map;
+  logic                                     beat_final;
+  logic        [      Z-1:0][    LLR_W-1:0] beat_data;
 
   assign head_user = buf_user_q[buf_rd_ptr_q];
   assign head_last = buf_last_q[buf_rd_ptr_q];
@@ -236,23 +226,23 @@ module qld_llrmap
   // ---------------------------------------------------------------------------
   // Write stage
   // ---------------------------------------------------------------------------
-  logic                                       wr_valid_q;
-  logic                                       wr_write_q;
-  logic                                       wr_end_q;
-  reason_e                                    wr_reason_q;
-  tag_t                                       wr_tag_q;
-  logic                [    COL_W-1:0]        wr_addr_q;
-  logic                                       wr_merge_q;
-  logic                                       wr_map_q;
-  logic                                       wr_final_q;
-  logic                [        Z-1:0][LLR_W-1:0] wr_data_q;
-  logic                [        Z-1:0]        wr_soft_q;
-  llr_table_t                                 wr_table_q;
-  logic                                       wr_open;
-  logic                                       wr_stall;
-  logic                                       wr_done;
-  logic                                       map_done_q;
-  logic                [    CTX_W-1:0]        map_ctx_q;
+  logic                              wr_valid_q;
+  logic                              wr_write_q;
+  logic                              wr_end_q;
+  reason_e                           wr_reason_q;
+  tag_t                              wr_tag_q;
+  logic       [COL_W-1:0]            wr_addr_q;
+  logic                              wr_merge_q;
+  logic                              wr_map_q;
+  logic                              wr_final_q;
+  logic       [    Z-1:0][LLR_W-1:0] wr_data_q;
+  logic       [    Z-1:0]            wr_soft_q;
+  llr_table_t                        wr_table_q;
+  logic                              wr_open;
+  logic                              wr_stall;
+  logic                              wr_done;
+  logic                              map_done_q;
+  logic       [CTX_W-1:0]            map_ctx_q;
 
   always_comb begin
     wr_open = 1'b0;
@@ -326,22 +316,31 @@ module qld_llrmap
   // ---------------------------------------------------------------------------
   // Load state update
   // ---------------------------------------------------------------------------
+  // The load timer restarts on the stream transfer of a beat of the load, so
+  // a beat that waits inside the block does not count as silence
+  logic [NUM_CTX-1:0] transfer_hot;
+
+  for (genvar ctx = 0; ctx < NUM_CTX; ctx++) begin : g_transfer
+    assign transfer_hot[ctx] = accept && (s_axis_tuser_i.tag.ctx == CTX_W'(ctx))
+                               && (s_axis_tuser_i.tag.gen == gen_q[ctx]) && loading_q[ctx]
+                               && !setup_q[ctx];
+  end
+
   logic [NUM_CTX-1:0] admit_hot;
   logic [NUM_CTX-1:0] take_hot;
   logic [NUM_CTX-1:0] fail_hot;
   logic [NUM_CTX-1:0] timeout_hot;
   logic [NUM_CTX-1:0] written_hot;
   logic [NUM_CTX-1:0] wr_end_hot;
-  logic [NUM_CTX-1:0] report_hot;
 
   for (genvar ctx = 0; ctx < NUM_CTX; ctx++) begin : g_load
     logic wr_here;
     logic timer_on;
 
     assign admit_hot[ctx] = admit_valid_i && (admit_ctx_i == CTX_W'(ctx));
-    assign take_hot[ctx]  = pop && head_live && head_hot[ctx];
-    assign fail_hot[ctx]  = take_hot[ctx] && !head_bad && beat_bad;
-    assign wr_here        = wr_valid_q && (wr_tag_q.ctx == CTX_W'(ctx));
+    assign take_hot[ctx] = pop && head_live && head_hot[ctx];
+    assign fail_hot[ctx] = take_hot[ctx] && !head_bad && beat_bad;
+    assign wr_here = wr_valid_q && (wr_tag_q.ctx == CTX_W'(ctx));
 
     assign timer_on = loading_q[ctx] && !setup_q[ctx];
     assign timeout_hot[ctx] = timer_on && !transfer_hot[ctx] && !take_hot[ctx]
@@ -444,8 +443,6 @@ module qld_llrmap
   end
 
   for (genvar ctx = 0; ctx < NUM_CTX; ctx++) begin : g_end
-    assign report_hot[ctx] = end_pick[ctx];
-
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         end_pend_q[ctx]   <= 1'b0;
@@ -456,7 +453,7 @@ module qld_llrmap
       end else if (timeout_hot[ctx]) begin
         end_pend_q[ctx]   <= 1'b1;
         end_reason_q[ctx] <= bad_q[ctx] ? REASON_INPUT : REASON_TIMEOUT;
-      end else if (report_hot[ctx]) begin
+      end else if (end_pick[ctx]) begin
         end_pend_q[ctx] <= 1'b0;
       end
     end
@@ -496,8 +493,8 @@ module qld_llrmap
   `QLD_ASSERT(a_buf_count, buf_count_q <= 2'(BUF_DEPTH))
   `QLD_ASSERT(a_buf_pointers, (buf_wr_ptr_q != buf_rd_ptr_q) == (buf_count_q == 2'd1))
   `QLD_ASSERT(a_wr_hold, wr_stall |=> wr_valid_q)
-  `QLD_ASSERT(a_wr_stable, wr_stall |=> $stable(wr_tag_q) && $stable(wr_addr_q)
-                           && $stable(chan_wr_data_o) && $stable(chan_wr_soft_o))
+  `QLD_ASSERT(a_wr_stable, wr_stall |=> $stable(wr_tag_q) && $stable(wr_addr_q) && $stable
+                           (chan_wr_data_o) && $stable(chan_wr_soft_o))
   `QLD_ASSERT(a_wr_range, chan_wr_valid_o |-> chan_wr_addr_o < COL_W'(MAX_COLS))
   `QLD_ASSERT(a_admit_range, admit_valid_i |-> {1'b0, admit_ctx_i} < (CTX_W + 1)'(NUM_CTX))
   `QLD_ASSERT(a_admit_idle, (admit_hot & (loading_q | end_pend_q)) == '0)

@@ -59,6 +59,8 @@ module qld_top
   localparam int unsigned SAVE_CHUNKS = save_chunks(Z, MSG_W, MAX_ROWS);
   localparam int unsigned SAVE_AW = clog2_min1(SAVE_CHUNKS);
 
+  typedef logic [LLR_ENTRIES-1:0][LLR_W-1:0] llr_table_t;
+
   // ---------------------------------------------------------------------------
   // Interconnect
   // ---------------------------------------------------------------------------
@@ -121,7 +123,7 @@ module qld_top
   logic                                                      chan_wr_map;
   logic         [         Z-1:0][      LLR_W-1:0]            chan_wr_data;
   logic         [         Z-1:0]                             chan_wr_soft;
-  logic         [LLR_ENTRIES-1:0][      LLR_W-1:0]           chan_wr_table;
+  llr_table_t                                                chan_wr_table;
   logic                                                      chan_wr_ready;
 
   logic         [         Z-1:0][      LLR_W-1:0]            chan_rdata;

@@ -50,35 +50,35 @@ module llrmap_bench
   // ---------------------------------------------------------------------------
   // Design under test
   // ---------------------------------------------------------------------------
-  logic                                                s_valid;
-  logic                                                s_ready;
-  logic        [     AXIS_W-1:0]                       s_data;
-  sense_user_t                                         s_user;
-  logic                                                s_last;
-  ctx_info_t   [    NUM_CTX-1:0]                       ctx_info;
-  code_cfg_t   [ CODE_SLOTS-1:0]                       code_cfg;
-  logic        [ LLR_TABLES-1:0][LLR_ENTRIES-1:0][LLR_W-1:0] llr_tables;
-  logic                                                admit_valid;
-  logic        [      CTX_W-1:0]                       admit_ctx;
-  logic        [      TBL_W-1:0]                       admit_tbl;
-  logic                                                wr_valid;
-  tag_t                                                wr_tag;
-  logic        [      COL_W-1:0]                       wr_addr;
-  logic                                                wr_merge;
-  logic                                                wr_map;
-  logic        [          Z-1:0][      LLR_W-1:0]      wr_data;
-  logic        [          Z-1:0]                       wr_soft;
-  llr_table_t                                          wr_table;
-  logic                                                wr_ready;
-  logic        [    NUM_CTX-1:0][      COL_W-1:0]      load_cols;
-  logic                                                end_valid;
-  tag_t                                                end_tag;
-  reason_e                                             end_reason;
-  logic                                                stray;
-  slot_meta_t                                          slot;
-  logic        [    NUM_CTX-1:0][          Z-1:0][LLR_W-1:0] ctx_rdata;
-  logic        [    NUM_CTX-1:0]                       ctx_ready;
-  logic        [          Z-1:0][      LLR_W-1:0]      chan_rdata;
+  logic                                                     s_valid;
+  logic                                                     s_ready;
+  logic        [    AXIS_W-1:0]                             s_data;
+  sense_user_t                                              s_user;
+  logic                                                     s_last;
+  ctx_info_t   [   NUM_CTX-1:0]                             ctx_info;
+  code_cfg_t   [CODE_SLOTS-1:0]                             code_cfg;
+  logic        [LLR_TABLES-1:0][LLR_ENTRIES-1:0][LLR_W-1:0] llr_tables;
+  logic                                                     admit_valid;
+  logic        [     CTX_W-1:0]                             admit_ctx;
+  logic        [     TBL_W-1:0]                             admit_tbl;
+  logic                                                     wr_valid;
+  tag_t                                                     wr_tag;
+  logic        [     COL_W-1:0]                             wr_addr;
+  logic                                                     wr_merge;
+  logic                                                     wr_map;
+  logic        [         Z-1:0][      LLR_W-1:0]            wr_data;
+  logic        [         Z-1:0]                             wr_soft;
+  llr_table_t                                               wr_table;
+  logic                                                     wr_ready;
+  logic        [   NUM_CTX-1:0][      COL_W-1:0]            load_cols;
+  logic                                                     end_valid;
+  tag_t                                                     end_tag;
+  reason_e                                                  end_reason;
+  logic                                                     stray;
+  slot_meta_t                                               slot;
+  logic        [   NUM_CTX-1:0][          Z-1:0][LLR_W-1:0] ctx_rdata;
+  logic        [   NUM_CTX-1:0]                             ctx_ready;
+  logic        [         Z-1:0][      LLR_W-1:0]            chan_rdata;
 
   qld_llrmap #(
       .Z      (Z),
@@ -207,22 +207,22 @@ module llrmap_bench
   /* verilator lint_off UNUSEDSIGNAL */
   /* verilator lint_off DECLFILENAME */
   class load_c;
-    int unsigned  ctx;
-    int unsigned  gen;
-    int unsigned  planes;
-    int unsigned  code;
-    int unsigned  cols;
-    int unsigned  tbl;
-    kind_e        kind;
-    llr_table_t   entries;
-    logic [Z-1:0] bits[];
-    beat_t        script[$];
-    int unsigned  sent;
-    reason_e      reason;
-    int unsigned  extra;
-    bit           ended;
-    int           first_cycle;
-    int           last_transfer;
+    int unsigned         ctx;
+    int unsigned         gen;
+    int unsigned         planes;
+    int unsigned         code;
+    int unsigned         cols;
+    int unsigned         tbl;
+    kind_e               kind;
+    llr_table_t          entries;
+    logic        [Z-1:0] bits          [];
+    beat_t               script        [$ ];
+    int unsigned         sent;
+    reason_e             reason;
+    int unsigned         extra;
+    bit                  ended;
+    int                  first_cycle;
+    int                  last_transfer;
   endclass
   /* verilator lint_on DECLFILENAME */
   /* verilator lint_on UNUSEDSIGNAL */
@@ -350,15 +350,15 @@ module llrmap_bench
   // ---------------------------------------------------------------------------
   // Bench state
   // ---------------------------------------------------------------------------
-  load_c       slot_load   [NUM_CTX];
-  int unsigned gen_count   [NUM_CTX];
-  int unsigned readout_col [NUM_CTX];
-  bit          reading     [NUM_CTX];
+  load_c       slot_load       [NUM_CTX];
+  int unsigned gen_count       [NUM_CTX];
+  int unsigned readout_col     [NUM_CTX];
+  bit          reading         [NUM_CTX];
   int unsigned started;
   int unsigned finished;
   int unsigned strays_expected;
   int unsigned strays_seen;
-  int unsigned kind_seen   [KINDS];
+  int unsigned kind_seen       [  KINDS];
   int          seg_owner;
   int unsigned rotate;
   bit          beat_is_load;
@@ -371,11 +371,11 @@ module llrmap_bench
   function automatic void clear_state();
     for (int ctx = 0; ctx < int'(NUM_CTX); ctx++) begin
       if (slot_load[ctx] != null && !slot_load[ctx].ended) started--;
-      slot_load[ctx]   = null;
-      gen_count[ctx]   = 0;
-      reading[ctx]     = 1'b0;
-      readout_col[ctx] = 0;
-      ctx_info[ctx]    = '0;
+      slot_load[ctx]        = null;
+      gen_count[ctx]        = 0;
+      reading[ctx]          = 1'b0;
+      readout_col[ctx]      = 0;
+      ctx_info[ctx]         = '0;
       ctx_info[ctx].tag.ctx = CTX_W'(ctx);
     end
     strays_expected = 0;
@@ -420,8 +420,8 @@ module llrmap_bench
   // Segments are taken from the open loads in turn, so no load waits longer
   // than the segments of the others. A stray or stale beat may fall anywhere.
   function automatic void drive_stray();
-    int unsigned      ctx;
-    logic [GEN_W-1:0] gen;
+    int unsigned             ctx;
+    logic        [GEN_W-1:0] gen;
     ctx = below(MAX_CTX);
     if (ctx < NUM_CTX && slot_load[ctx] != null && !slot_load[ctx].ended) begin
       gen = GEN_W'(slot_load[ctx].gen - 1 - below(3));
@@ -505,8 +505,8 @@ module llrmap_bench
   // ---------------------------------------------------------------------------
   function automatic void check_read();
     load_c load = slot_load[read_ctx];
-    report(chan_rdata === expected_word(load, read_col), $sformatf("ctx %0d column %0d of a %0d-plane load read wrong", read_ctx,
-                         read_col, load.planes));
+    report(chan_rdata === expected_word(load, read_col), $sformatf(
+           "ctx %0d column %0d of a %0d-plane load read wrong", read_ctx, read_col, load.planes));
   endfunction
 
   function automatic void choose_read();
@@ -552,8 +552,12 @@ module llrmap_bench
     report(int'(end_tag.gen) == int'(load.gen), $sformatf(
            "ctx %0d load end generation %0d, expected %0d", ctx, end_tag.gen, load.gen));
     report(end_reason == load.reason, $sformatf(
-           "ctx %0d kind %0d load end reason %0d, expected %0d", ctx, load.kind, end_reason,
-           load.reason));
+           "ctx %0d kind %0d load end reason %0d, expected %0d",
+           ctx,
+           load.kind,
+           end_reason,
+           load.reason
+           ));
     report(load.sent >= load.script.size() || load.sent >= load.planes * load.cols, $sformatf(
            "ctx %0d load ended after %0d of %0d beats", ctx, load.sent, load.script.size()));
     if (load.script.size() < load.planes * load.cols) begin
@@ -639,8 +643,11 @@ module llrmap_bench
         automatic load_c load = slot_load[ctx];
         if (load != null && load.ended && !reading[ctx] && load.sent >= load.script.size()) begin
           report(int'(load_cols[ctx]) == int'(load.cols), $sformatf(
-                 "ctx %0d shows %0d columns written after its end, expected %0d", ctx,
-                 load_cols[ctx], load.cols));
+                 "ctx %0d shows %0d columns written after its end, expected %0d",
+                 ctx,
+                 load_cols[ctx],
+                 load.cols
+                 ));
           reading[ctx]     = load.reason == REASON_NONE;
           readout_col[ctx] = 0;
           if (!reading[ctx]) begin
