@@ -541,10 +541,10 @@ Table 11 lists the loader's ports for load ends and dropped beats.
    stray_o             out    1          One pulse per stray or stale beat dropped
    ==================  =====  =========  =========================================================
 
-The end of a written load is recorded when its last request leaves the write
-stage, and the end of a malformed or timed-out load when it is decided. Ends
-of several contexts can fall in one cycle, so each waits in end_pend_q, and
-the lowest context is reported first, one a cycle. load_end_valid_o is
-registered, so the last channel write of a load, write-back included, is done
-by the cycle in which its end is reported. A context is admitted again only
-after its end has been reported.
+The end of a load is recorded when its last beat leaves the write stage, or
+one cycle later when that beat is a mapping merge, so the write-back is done
+first. A malformed load is recorded the same way without a write, and a
+timed-out load in the cycle its timer expires. load_end_valid_o is registered
+and follows by one cycle. Ends of several contexts can fall in one cycle, so the lowest
+context is reported first and the others wait in end_pend_q, one report a
+cycle. A context is admitted again only after its end has been reported.

@@ -242,6 +242,8 @@ module qld_llrmap
   logic                              wr_stall;
   logic                              wr_done;
   logic                              map_done_q;
+  logic                              map_end_q;
+  reason_e                           map_reason_q;
   logic       [CTX_W-1:0]            map_ctx_q;
 
   always_comb begin
@@ -302,14 +304,18 @@ module qld_llrmap
   assign chan_wr_table_o = wr_table_q;
 
   // A mapping merge writes the RAM one cycle after it is taken, so its column
-  // counts as written from then on
+  // counts as written, and its load as ended, from then on
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      map_done_q <= 1'b0;
-      map_ctx_q  <= '0;
+      map_done_q   <= 1'b0;
+      map_end_q    <= 1'b0;
+      map_reason_q <= REASON_NONE;
+      map_ctx_q    <= '0;
     end else begin
-      map_done_q <= chan_wr_valid_o && chan_wr_ready_i && wr_map_q;
-      map_ctx_q  <= wr_tag_q.ctx;
+      map_done_q   <= chan_wr_valid_o && chan_wr_ready_i && wr_map_q;
+      map_end_q    <= chan_wr_valid_o && chan_wr_ready_i && wr_map_q && wr_end_q;
+      map_reason_q <= wr_reason_q;
+      map_ctx_q    <= wr_tag_q.ctx;
     end
   end
 
@@ -348,7 +354,8 @@ module qld_llrmap
 
     assign written_hot[ctx] = (chan_wr_valid_o && chan_wr_ready_i && wr_here && wr_final_q
                                && !wr_map_q) || (map_done_q && map_ctx_q == CTX_W'(ctx));
-    assign wr_end_hot[ctx] = wr_done && wr_here && wr_end_q;
+    assign wr_end_hot[ctx] = (wr_done && wr_here && wr_end_q && !(chan_wr_valid_o && wr_map_q))
+                             || (map_end_q && map_ctx_q == CTX_W'(ctx));
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -422,8 +429,10 @@ module qld_llrmap
   // ---------------------------------------------------------------------------
   // Load end report
   // ---------------------------------------------------------------------------
-  // Ends of different contexts can meet in one cycle, so each waits in its
-  // own flag and the lowest index is reported first.
+  // Ends of different contexts can meet in one cycle. The lowest index is
+  // reported at once and the others wait in their own flags.
+  logic    [NUM_CTX-1:0] end_req;
+  reason_e [NUM_CTX-1:0] end_req_reason;
   logic    [NUM_CTX-1:0] end_pick;
   logic                  end_valid_q;
   tag_t                  end_tag_q;
@@ -431,13 +440,21 @@ module qld_llrmap
   reason_e               end_out_reason_q;
   logic                  stray_q;
 
+
+  for (genvar ctx = 0; ctx < NUM_CTX; ctx++) begin : g_end_req
+    assign end_req[ctx] = end_pend_q[ctx] || wr_end_hot[ctx] || timeout_hot[ctx];
+    assign end_req_reason[ctx] = end_pend_q[ctx] ? end_reason_q[ctx] :
+        (map_end_q && map_ctx_q == CTX_W'(ctx)) ? map_reason_q :
+        wr_end_hot[ctx] ? wr_reason_q : bad_q[ctx] ? REASON_INPUT : REASON_TIMEOUT;
+  end
+
   always_comb begin
     end_pick   = '0;
     end_reason = REASON_NONE;
     for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
-      if (end_pend_q[ctx] && end_pick == '0) begin
+      if (end_req[ctx] && end_pick == '0) begin
         end_pick[ctx] = 1'b1;
-        end_reason    = end_reason_q[ctx];
+        end_reason    = end_req_reason[ctx];
       end
     end
   end
@@ -447,14 +464,9 @@ module qld_llrmap
       if (!rst_ni) begin
         end_pend_q[ctx]   <= 1'b0;
         end_reason_q[ctx] <= REASON_NONE;
-      end else if (wr_end_hot[ctx]) begin
-        end_pend_q[ctx]   <= 1'b1;
-        end_reason_q[ctx] <= wr_reason_q;
-      end else if (timeout_hot[ctx]) begin
-        end_pend_q[ctx]   <= 1'b1;
-        end_reason_q[ctx] <= bad_q[ctx] ? REASON_INPUT : REASON_TIMEOUT;
-      end else if (end_pick[ctx]) begin
-        end_pend_q[ctx] <= 1'b0;
+      end else begin
+        end_pend_q[ctx]   <= end_req[ctx] && !end_pick[ctx];
+        end_reason_q[ctx] <= end_req_reason[ctx];
       end
     end
   end
@@ -500,6 +512,7 @@ module qld_llrmap
   `QLD_ASSERT(a_admit_idle, (admit_hot & (loading_q | end_pend_q)) == '0)
   `QLD_ASSERT(a_end_once, (wr_end_hot & timeout_hot) == '0)
   `QLD_ASSERT(a_end_free, ((wr_end_hot | timeout_hot) & end_pend_q) == '0)
+  `QLD_ASSERT(a_end_one, $onehot0(end_pick))
   `QLD_ASSERT(a_cols_range, (|take_hot) |-> cols_q[head_user.tag.ctx] <= head_last_beat + 1'b1)
   `QLD_ASSERT_KNOWN(a_tready_known, s_axis_tready_o)
   `QLD_ASSERT_KNOWN(a_wr_valid_known, chan_wr_valid_o)

@@ -562,10 +562,10 @@ module llrmap_bench
            "ctx %0d load ended after %0d of %0d beats", ctx, load.sent, load.script.size()));
     if (load.script.size() < load.planes * load.cols) begin
       // The timer ends the load in cycle TIMEOUT + 1 after the last transfer
-      // or the rise of the request, and the end is reported two cycles later
-      // unless other ends wait
+      // or the rise of the request, and the end is reported in the next cycle
+      // unless ends of other contexts come first
       int silent = cycle - load.last_transfer;
-      report(silent >= int'(TIMEOUT) + 3 && silent <= int'(TIMEOUT + 2 + NUM_CTX), $sformatf(
+      report(silent >= int'(TIMEOUT) + 2 && silent <= int'(TIMEOUT + 1 + NUM_CTX), $sformatf(
              "ctx %0d timed out %0d cycles after its last beat", ctx, silent));
     end
     load.ended = 1'b1;

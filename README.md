@@ -39,10 +39,13 @@ bit for bit.
 - Deficit-weighted fair share charged per issued slot, a token bucket for the
   latency class, chasing of latency-class hard loads, and performance counters
   that measure issue rate, occupancy and per-queue charges at the ports.
+- Hard and soft reads (SOFT1 to SOFT3), with soft planes merged in the channel
+  memory at one beat per cycle, and a check of every sense beat against its
+  load.
 
-Soft sensing in the RTL, the stall stop, queue abort and sense input error
-handling are not built yet. The model already decodes soft reads and applies
-the stall rule. Every open item is listed in doc/known_issues.rst.
+The stall stop, queue abort and the completion of jobs whose sense input
+failed are not built yet. The model already applies the stall rule. Every
+open item is listed in doc/known_issues.rst.
 
 ## Layout
 
