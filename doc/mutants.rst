@@ -238,7 +238,9 @@ lists what each environment states.
    qld_ctxmem  The save read data is compared only in the cycle after a save read request,
                because qld_cnu samples the ORed data of every context only then
                (restore_fill_q, reset to 0). The RAMs are black boxes whose inputs are proved
-               equal
+               equal. merge_word and hd_addr are not match points, because their partitions
+               lose input bits in the flattened netlist and fail even for the unit against
+               itself
    qld_sched   The syndrome weight of a context is compared only while it is DONE, because
                qld_out reads it only to build the status record of a DONE context
    qld_cnu     acc_meta_i carries no slot in the first cycle after reset, because it comes

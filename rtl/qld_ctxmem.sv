@@ -145,6 +145,8 @@ module qld_ctxmem
       merge_tag_q    <= '0;
       merge_bank_q   <= 1'b0;
       merge_addr_q   <= '0;
+      merge_soft_q   <= '0;
+      merge_table_q  <= '0;
       chan_rd_q      <= 1'b0;
       chan_rd_bank_q <= 1'b0;
     end else begin
@@ -152,18 +154,13 @@ module qld_ctxmem
       chan_rd_q      <= chan_rd_hit;
       chan_rd_bank_q <= chan_rd_bank;
       if (chan_op_go && chan_wr_merge_i) begin
-        merge_map_q  <= chan_wr_map_i;
-        merge_tag_q  <= chan_wr_tag_i;
-        merge_bank_q <= chan_op_bank;
-        merge_addr_q <= CHAN_BANK_AW'(chan_wr_addr_i[COL_W-1:1]);
+        merge_map_q   <= chan_wr_map_i;
+        merge_tag_q   <= chan_wr_tag_i;
+        merge_bank_q  <= chan_op_bank;
+        merge_addr_q  <= CHAN_BANK_AW'(chan_wr_addr_i[COL_W-1:1]);
+        merge_soft_q  <= chan_wr_soft_i;
+        merge_table_q <= chan_wr_table_i;
       end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (chan_op_go && chan_wr_merge_i) begin
-      merge_soft_q  <= chan_wr_soft_i;
-      merge_table_q <= chan_wr_table_i;
     end
   end
 

@@ -17,8 +17,8 @@ flatten
 async2sync
 
 [match qld_ctxmem_env]
-gold-nomatch started_q,unit_rst_n,fill_q,save_rd_data,u_mem.save_rd_q,u_mem.save_rd_data_o,u_mem.rst_ni
-gate-nomatch started_q,unit_rst_n,fill_q,save_rd_data,u_mem.save_rd_q,u_mem.save_rd_data_o,u_mem.rst_ni
+gold-nomatch started_q,unit_rst_n,fill_q,save_rd_data,u_mem.save_rd_q,u_mem.save_rd_data_o,u_mem.rst_ni,u_mem.merge_word,u_mem.hd_addr
+gate-nomatch started_q,unit_rst_n,fill_q,save_rd_data,u_mem.save_rd_q,u_mem.save_rd_data_o,u_mem.rst_ni,u_mem.merge_word,u_mem.hd_addr
 
 # Every bus is proved as one partition, bit by bit would take thousands of runs
 [collect qld_ctxmem_env]
