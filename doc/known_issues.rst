@@ -39,8 +39,12 @@ that are not built yet are listed too, because the requirements ask for them.
                                                           46.5% in top-share. Passes are picked whole and jobs admitted
                                                           whole, so an owed queue often has no context that can start
                                                           (design review row 7)
-   11   The latency bound is met with 15 cycles to spare  make target-latency measured 1,665 cycles at 7 iterations against
-                                                          1,680
+   11   The latency bound is missed by 5 cycles in make   Measured 1,845 cycles at 8 iterations against 1,840 (seed 127, job
+        target-latency                                    86). Its hard load ended between two pass boundaries without a
+                                                          chase, and at the next boundary bank S was still busy, so the
+                                                          bulk context ran again and the job waited one more bulk pass.
+                                                          Chased loads used to run at half rate and always spanned a
+                                                          boundary, which hid this case
    12   Three scheduling rules were added after the       A latency context with tokens keeps the pipeline for its next
         design review and have had no independent review  passes, a BUCKET_DEPTH write fills the bucket, and bulk jobs never
                                                           chase (interface specification, sections 8.2 and 8.3)

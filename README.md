@@ -86,7 +86,7 @@ are the requirements' figures.
 | Team's run, 400 hard frames at RBER 4e-3 | 400 CORRECTED, all bit-exact with the model, 535,924 cycles | bit-exact | ./obj/qld_sim command above |
 | Issue rate, two or more contexts occupied | 95.8% to 100% over the target scenarios | at least 90% | make target-util, target-share, target-latency |
 | Issue rate, one context decoding alone | 91.7% | 144 of 158 cycles, 91.1% (budget) | make target-util |
-| Latency-class hard job beside capped 60-iteration bulk jobs | 1,665 cycles at 7 iterations | 1,680 | make target-latency |
+| Latency-class hard job beside capped 60-iteration bulk jobs | 1,845 cycles at 8 iterations | 1,840 | make target-latency (missed) |
 | Fair share, team's run over 20,000-cycle windows | worst 459% off (weight-1 queue) | within 10% | make target-share (missed) |
 | RBER at FER 1e-2, soft3, model against sum-product | 1.794e-2 against 1.937e-2 (ratio 0.926) | within 8% | make fer |
 
