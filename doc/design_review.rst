@@ -26,9 +26,9 @@ reading of the plan. A row whose cover is not yet built says so.
         An abort hits the staged context, which never             in flight carries its tag                       built yet
         completes
    3    A chased plane ends early and the pass stalls,  High      Load tags with generations, self-describing     Load tags: top-z64-reset (stale beats
-        a missing TLAST drops the next job's packet,              beats, absorb by count, load timeout, failed    after reset). Input checks are not built
-        or stale beats land in a retried job                      loads release the chasing pass, pass 0 reads    yet
-                                                                  no sign word
+        a missing TLAST drops the next job's packet,              beats, absorb by count, load timeout, failed    after reset). Input checks: unit-llrmap.
+        or stale beats land in a retried job                      loads release the chasing pass, pass 0 reads    Top-level malformed-input tests are not
+                                                                  no sign word                                    built yet
    4    A ninth descriptor for a full queue blocks      High      Per-queue full vector, desc_ready_o low only    top-team (the source uses the vector),
         every other queue on the descriptor port                  for a full queue                                top-fullqueue
    5    A code or LLR table is rewritten while a job    High      Code-slot writes get PSLVERR while the slot is  top-regs (PSLVERR). In-use counts and

@@ -56,6 +56,12 @@ and the 75-word save RAM fill 128-word macros. make synth-layout gives 244,343
 cells, 48,532 flops and 12 fakeram7_128x64 macros with +715 ps of setup slack
 at WC.
 
+These figures predate the split of the channel RAM into an even and an odd
+bank of 80 words (microarchitecture, section 8.3). By the shape rule of the
+RAM wrapper each bank now maps to 16 fakeram7_128x64 macros, so the channel
+RAM of a context takes 32 macros with the same 262,144 macro bits. make synth
+has not been run since the split.
+
 3. Layout
 =========
 
