@@ -446,17 +446,14 @@ content of an entry after each plane, where sk is the bit of soft plane k.
 
 .. table:: Table 8. Channel entry during a load
 
-   ==========  =========  ===========  ===========  =========================
-   Sense mode  Plane 0    Plane 1      Plane 2      Plane 3
-   ==========  =========  ===========  ===========  =========================
+   ==========  =========  ==============  ===================  ========================
+   Sense mode  Plane 0    Plane 1         Plane 2              Plane 3
+   ==========  =========  ==============  ===================  ========================
    HARD        table[4h]
-   SOFT1       4h         table[4h +
-                          s1]
-   SOFT2       4h         4h + s1      table[4h +
-                                       s1 + s2]
-   SOFT3       4h         4h + s1      4h + s1 +    table[4h + s1 + s2 + s3]
-                                       s2
-   ==========  =========  ===========  ===========  =========================
+   SOFT1       4h         table[4h + s1]
+   SOFT2       4h         4h + s1         table[4h + s1 + s2]
+   SOFT3       4h         4h + s1         4h + s1 + s2         table[4h + s1 + s2 + s3]
+   ==========  =========  ==============  ===================  ========================
 
 The table is the copy taken into the context at admission. It travels with
 every mapping merge request, so qld_ctxmem needs no table of its own.
