@@ -12,31 +12,7 @@ circulants, one per lane. Table 1 lists the units.
 
 .. table:: Table 1. Units
 
-   ================  ==============================================================
-   Unit              Contents
-   ================  ==============================================================
-   qld_intake        APB4 registers, descriptor queues, LLR tables, code-slot
-                     configuration, code-table access
-   qld_sched         Context table, admission, sense requests, pass picks, chasing,
-                     termination, load ends, queue abort, code slots in use
-   qld_sched_bank    Owner of bank B, bank S states, saved flags, restore starts and
-                     transfer cancels
-   qld_sched_stall   Stall stop state of every context
-   qld_share         Queue deficits, rounds, pick order, token bucket, credit
-                     totals and performance counters
-   qld_llrmap        Sense beats to channel LLR words, per-context table copies,
-                     load progress
-   qld_seq           Code-table RAMs, slot fetch and issue, chase check, bank F
-                     load strobe
-   qld_cnu           Banks F, B and S, c2v generation, accumulation, sign writes,
-                     row syndromes, pass totals, drain and restore
-   qld_perm          Four lanes of inverse and forward rotators
-   qld_vnu           Posterior, v2c, hard decisions, split-column hold, flips
-   qld_ctxmem        Channel, sign, save and hard-decision RAMs of one context
-   qld_out           Output order, segments, latency preemption and status records
-   qld_ram_sp        One-port RAM wrapper
-   ================  ==============================================================
-
+   ================  =======================================================
 2. Pipeline Timing
 ==================
 
@@ -441,9 +417,15 @@ given up clears the flag.
 6.1 Load Progress
 -----------------
 
-qld_llrmap counts the plane 0 beats of each context that are written in column
-order and drives the count on load_cols_o. The count returns to zero when the
-context is admitted. A beat out of order does not advance it.
+qld_llrmap drives on load_cols_o, for every context, the number of block
+columns whose final LLRs are written. The final plane is plane 0 of a hard
+load and the last plane of a soft load. A clean load writes its columns in
+order, so the count is also the first column not yet written. It returns to
+zero at admission. A plain write counts from the cycle after it is made, and a
+mapping merge one cycle later, once its write-back is done (section 9.3). When
+a load fails a check or times out, the count is set to cols of its code at
+once, so a pass that chases it runs out, and the scheduler discards its
+result when the job ends.
 
 6.2 Issue Check
 ---------------
@@ -458,12 +440,13 @@ The queue refills at one slot a cycle after a stall. The slots of a split
 column share one column and the count never falls during a chase, so the later
 slots follow the first in consecutive cycles (a_column_back_to_back).
 
-When the loader write and the decoder read meet on the channel RAM of one
-context, qld_ctxmem gives the read the port and the loader holds its beat for a
-cycle. Every column of a chased load takes one write cycle of that port and one
-read cycle for each of its slots, so a chase that keeps up with its load issues
-at most one column every two cycles. A chase therefore ends no earlier than a pass started after the
-load, and its gain is the pipeline slot it claims at the boundary.
+When the loader write and the decoder read meet on one channel RAM bank of a
+context, qld_ctxmem gives the read the bank and the loader holds its beat for a
+cycle. The banks hold even and odd columns (section 9.3), so a chase that keeps
+up with its load reads one bank while the loader writes the other. A chase
+still ends no earlier than a pass started after the load, because it cannot
+overtake the sense stream, and its gain is the pipeline slot it claims at the
+boundary.
 
 6.3 Giving Up
 -------------
@@ -548,7 +531,8 @@ DONE context is read in the cycle after the pick, so qld_sched may still
 rewrite it while the flag is low and never after.
 
 8. Termination and Abort
-========================
+=================
+
 
 8.1 Decisions
 -------------
@@ -557,9 +541,9 @@ A pass result ends its job when the syndrome weight is 0, when the pass index
 equals iter_cap, when the stall rule holds, or when the job's queue has been
 aborted. The first three give CORRECTED, UNCORRECTABLE and STALLED in that
 order, and an abort overrides all three with ABORTED. qld_sched_stall keeps
-the stall state of Table 7 for every context.
+the stall state of Table 8 for every context.
 
-.. table:: Table 7. Stall state per context
+.. table:: Table 8. Stall state per context
 
    ==============  ========  =========================================================
    Register        Width     Meaning
@@ -578,11 +562,11 @@ no job decodes, because a decision close to the write may use either value.
 8.2 Job Ends
 ------------
 
-Every way a job ends sets its context to DONE with the record of Table 8. The
+Every way a job ends sets its context to DONE with the record of Table 9. The
 record fields iterations, flips and syn_weight are those of the final pass for
 a decision and 0 for ABORTED.
 
-.. table:: Table 8. Job ends in qld_sched
+.. table:: Table 9. Job ends in qld_sched
 
    ===================================  =====================  ====================================
    Event                                Record                 Context action
@@ -644,10 +628,10 @@ its context too, so its bit stays high until its record has left.
 
 unit-sched drives qld_sched with its own models of the sequencer, the loader,
 bank S control and qld_out, and checks every record against a termination
-rule written independently in the testbench. Table 9 lists the cases of this
+rule written independently in the testbench. Table 10 lists the cases of this
 section that it reaches in each run.
 
-.. table:: Table 9. Termination and abort cases in unit-sched
+.. table:: Table 10. Termination and abort cases in unit-sched
 
    ================================================  ==============================================
    Case                                              Check
@@ -666,3 +650,143 @@ section that it reaches in each run.
 
 Every one of these cases must be reached by some build of the run, or the test
 fails.
+=======
+9. Sense Input
+==============
+
+9.1 Beat Path
+-------------
+
+qld_llrmap takes one sense beat per cycle through the stages of Table 11. The
+input buffer holds two beats, so s_axis_tready_o comes from flops alone and a
+channel RAM wait never reaches the stream port in the same cycle.
+
+.. table:: Table 11. Beat path
+
+   ============  ==============================================================
+   Stage         Work
+   ============  ==============================================================
+   Buffer        Two entries. Each transfer that names an open load with its
+                 current generation clears that load's timer
+   Check         Context lookup by tag.ctx, the checks of the interface
+                 specification (section 4.4), position and segment update,
+                 plane 0 mapping. A stray or stale beat leaves here
+   Write         Channel request to qld_ctxmem, held until chan_wr_ready_i.
+                 A beat that is not written passes in one cycle
+   Write-back    Merges only, in qld_ctxmem one cycle after the request is
+                 taken
+   ============  ==============================================================
+
+A beat that reaches the check stage is decided from the load state of its
+context alone. The state of one context changes only with its own beats and
+timer, so beats of other loads that meet an error are never held or moved.
+
+9.2 Channel Word
+----------------
+
+While a soft load runs, every 4-bit channel entry holds merge state in place
+of an LLR. The merge state is the table index of the bit so far, the hard bit
+h above the count of soft planes that are 1 (bit 3 is 0). Table 12 gives the
+content of an entry after each plane, where sk is the bit of soft plane k.
+
+.. table:: Table 12. Channel entry during a load
+
+   ==========  =========  ==============  ===================  ========================
+   Sense mode  Plane 0    Plane 1         Plane 2              Plane 3
+   ==========  =========  ==============  ===================  ========================
+   HARD        table[4h]
+   SOFT1       4h         table[4h + s1]
+   SOFT2       4h         4h + s1         table[4h + s1 + s2]
+   SOFT3       4h         4h + s1         4h + s1 + s2         table[4h + s1 + s2 + s3]
+   ==========  =========  ==============  ===================  ========================
+
+The table is the copy taken into the context at admission. It travels with
+every mapping merge request, so qld_ctxmem needs no table of its own.
+
+9.3 Channel RAM Banks
+---------------------
+
+The channel RAM of each context is split by column into an even bank and an
+odd bank of MAX_COLS / 2 words each. qld_llrmap sends one of the requests of
+Table 13 per beat.
+
+.. table:: Table 13. Channel requests
+
+   ===========  ===============  =============  ===========================================
+   Request      chan_wr_merge_i  chan_wr_map_i  Access
+   ===========  ===============  =============  ===========================================
+   Write        0                0              Writes chan_wr_data_i when taken
+   Merge        1                0              Reads the word when taken, writes back
+                                                index + soft bit in the next cycle
+   Map          1                1              As merge, writes back
+                                                table[index + soft bit]
+   ===========  ===============  =============  ===========================================
+
+A write-back cannot wait, because the read data of the bank is defined only
+in the cycle after the read. It therefore owns its bank, the decoder read
+comes next, and a loader request whose bank is busy waits with
+chan_wr_ready_o low. The beats of one plane alternate banks, so a soft load
+merges at one beat per cycle. A clean load waits only where the first beat of
+a plane directly follows the last beat of the previous plane and cols is odd,
+or where the decoder read of a chased hard load uses the same bank. Soft loads
+never chase, so a write-back never meets a decoder read (a_chan_bank_clash).
+
+At Z = 256 each bank is 80 words of 1,024 bits. The RAM wrapper maps it to
+sixteen 128 x 64 macros, 32 a context. That holds the same 262,144 macro bits
+as one 160-word RAM on four 256 x 256 macros, in about 30% more macro area
+with halos.
+
+9.4 Load State
+--------------
+
+qld_llrmap keeps the registers of Table 14 for every context.
+
+.. table:: Table 14. Load state per context
+
+   ==============  =========  ======================================================
+   Register        Bits       Meaning
+   ==============  =========  ======================================================
+   loading_q       1          Load open
+   setup_q         1          First cycle after admission, while generation, plane
+                              count and cols are taken from the context table
+   gen_q           GEN_W      Generation of the open load
+   last_plane_q    2          planes_m1 of the load
+   last_beat_q     8          cols - 1 of the code
+   plane_q         2          Plane expected next
+   beat_q          8          Beat expected next
+   seg_q           4          Beats of the current segment before this one
+   bad_q           1          Load malformed
+   idle_q          TIMEOUT_W  Load timer, held once it reaches LOAD_TIMEOUT
+   cols_q          8          Load progress (section 6.1)
+   end_pend_q      1          Load end waiting to be reported
+   end_reason_q    3          Its reason
+   ==============  =========  ======================================================
+
+The position advances on every beat of the load, so a malformed load still
+ends after (planes_m1 + 1) x cols beats. A beat of a load that times out
+while the beat waits in the write stage is not written.
+
+9.5 Load End
+------------
+
+Table 15 lists the loader's ports for load ends and dropped beats.
+
+.. table:: Table 15. Load end ports of qld_llrmap
+
+   ==================  =====  =========  =========================================================
+   Port                Dir    Type       Function
+   ==================  =====  =========  =========================================================
+   load_timeout_i      in     20 bits    LOAD_TIMEOUT, from sched_cfg_t.load_timeout
+   load_end_valid_o    out    1          One pulse per admitted load
+   load_end_tag_o      out    tag_t      Tag of the load that ended
+   load_end_reason_o   out    reason_e   REASON_NONE, REASON_INPUT or REASON_TIMEOUT
+   stray_o             out    1          One pulse per stray or stale beat dropped
+   ==================  =====  =========  =========================================================
+
+The end of a load is recorded when its last beat leaves the write stage, or
+one cycle later when that beat is a mapping merge, so the write-back is done
+first. A malformed load is recorded the same way without a write, and a
+timed-out load in the cycle its timer expires. load_end_valid_o is registered
+and follows by one cycle. Ends of several contexts can fall in one cycle, so the lowest
+context is reported first and the others wait in end_pend_q, one report a
+cycle. A context is admitted again only after its end has been reported.
