@@ -12,7 +12,31 @@ circulants, one per lane. Table 1 lists the units.
 
 .. table:: Table 1. Units
 
-   ================  =======================================================
+   ================  ==============================================================
+   Unit              Contents
+   ================  ==============================================================
+   qld_intake        APB4 registers, descriptor queues, LLR tables, code-slot
+                     configuration, code-table access
+   qld_sched         Context table, admission, sense requests, pass picks, chasing,
+                     termination, load ends, queue abort, code slots in use
+   qld_sched_bank    Owner of bank B, bank S states, saved flags, restore starts and
+                     transfer cancels
+   qld_sched_stall   Stall stop state of every context
+   qld_share         Queue deficits, rounds, pick order, token bucket, credit
+                     totals and performance counters
+   qld_llrmap        Sense beat checks, load timers and load ends, soft-plane
+                     merge requests, per-context table copies, load progress
+   qld_seq           Code-table RAMs, slot fetch and issue, chase check, bank F
+                     load strobe
+   qld_cnu           Banks F, B and S, c2v generation, accumulation, sign writes,
+                     row syndromes, pass totals, drain and restore
+   qld_perm          Four lanes of inverse and forward rotators
+   qld_vnu           Posterior, v2c, hard decisions, split-column hold, flips
+   qld_ctxmem        Channel, sign, save and hard-decision RAMs of one context
+   qld_out           Output order, segments, latency preemption and status records
+   qld_ram_sp        One-port RAM wrapper
+   ================  ==============================================================
+
 2. Pipeline Timing
 ==================
 
@@ -314,9 +338,21 @@ below keep every move safe.
    s_take_b when that state is still needed, and starts only when S will be
    free at the take. S is free when it holds nothing, holds a state that its
    save RAM also holds, or is taken into F by this pass.
-4. The end of a job cancels the drain or restore that names it
-   (s_cancel_drain_i or s_cancel_restore_i) and clears S if S names it. A
-   context is freed only when no slot in flight carries its tag.
+4. The end of a job, at a decision, at a failed or aborted load or at once by
+   queue abort, cancels the transfer that names it. s_cancel_drain_o stops a
+   drain of its state and s_cancel_restore_o a restore of it, and the other
+   transfer runs on. S is cleared if it holds the job's state, and bank B is
+   marked empty if its newest pass was the job's. A context is freed only when
+   its status beat has left, its last pass has returned its result, and no
+   pending take, transfer, held copy or cancel names its job.
+
+The bank state lives in qld_sched_bank. It keeps one more flag beside the
+states above. A restore may start while a drain runs, and the restored chunks
+then enter the chain behind the drained ones. If that restore is cancelled,
+the drain still completes and fills the save RAM, but the chain no longer
+holds a clean copy, so S is not marked as holding the drained state. A restore
+starts only in a cycle with no pass start, pass result, take, abort or load
+end, because each of these can end a job and cancel a transfer.
 
 5. Fair Share
 =============
@@ -531,8 +567,7 @@ DONE context is read in the cycle after the pick, so qld_sched may still
 rewrite it while the flag is low and never after.
 
 8. Termination and Abort
-=================
-
+========================
 
 8.1 Decisions
 -------------
@@ -650,7 +685,7 @@ section that it reaches in each run.
 
 Every one of these cases must be reached by some build of the run, or the test
 fails.
-=======
+
 9. Sense Input
 ==============
 
