@@ -36,6 +36,10 @@ const char* result_name(int result) {
 bool Bench::desc_eligible(int queue) const {
   if (pending_[queue].empty()) return false;
   if ((static_cast<uint32_t>(top_->desc_full_o) >> queue) & 1) return false;
+  const Job& front = jobs_[pending_[queue].front()];
+  if (desc_blocked_[queue] || table_blocked_[front.llr_tbl] || code_blocked_[front.code_slot & 1]) {
+    return false;
+  }
   if (options_.latency_gap_max > 0 && is_latency(queue) &&
       (outstanding_[queue] > 0 || cycle_ < release_[queue])) {
     return false;
@@ -43,7 +47,7 @@ bool Bench::desc_eligible(int queue) const {
   const bool directed = queue == options_.full_queue;
   switch (full_phase_) {
     case FullPhase::FILL:
-      return directed && accepted_[queue].size() < QUEUE_DEPTH;
+      return directed;
     case FullPhase::HOLD:
     case FullPhase::RESUME:
       return false;
@@ -55,13 +59,19 @@ bool Bench::desc_eligible(int queue) const {
 }
 
 void Bench::drive_desc() {
+  if (desc_job_ == PHANTOM_JOB && !in_reset_) {
+    top_->desc_valid_i = 1;
+    top_->desc_i       = phantom_desc_;
+    return;
+  }
   if (!traffic_ || in_reset_) {
     top_->desc_valid_i = 0;
     top_->desc_i       = timing_rng_.next() & ((1ull << 35) - 1);
     return;
   }
 
-  if (desc_job_ < 0 && !(options_.gap > 0.0 && timing_rng_.uniform() < options_.gap)) {
+  if (desc_job_ == NO_JOB && phantom_left_ > 0 && fault_rng_.below(256) == 0) present_phantom();
+  if (desc_job_ == NO_JOB && !(options_.gap > 0.0 && timing_rng_.uniform() < options_.gap)) {
     int eligible[MAX_QUEUES];
     int count = 0;
     for (int q = 0; q < options_.queues; ++q) {
@@ -70,6 +80,11 @@ void Bench::drive_desc() {
     if (count > 0) desc_job_ = pending_[eligible[timing_rng_.below(count)]].front();
   }
 
+  if (desc_job_ == PHANTOM_JOB) {
+    top_->desc_valid_i = 1;
+    top_->desc_i       = phantom_desc_;
+    return;
+  }
   if (desc_job_ < 0) {
     top_->desc_valid_i = 0;
     top_->desc_i       = timing_rng_.next() & ((1ull << 35) - 1);
@@ -96,6 +111,18 @@ void Bench::sample_desc() {
     }
   }
 
+  if (desc_job_ == PHANTOM_JOB) {
+    if (!top_->desc_ready_o) {
+      fail(nullptr, "desc_ready_o low for a descriptor naming a queue at or above NUM_QUEUES");
+      return;
+    }
+    --phantom_left_;
+    ++phantoms_sent_;
+    err_expect_ |= ERR_QUEUE;
+    err_possible_ |= ERR_QUEUE;
+    desc_job_     = NO_JOB;
+    return;
+  }
   if (desc_job_ < 0) return;
   Job& job        = jobs_[desc_job_];
   const bool full = (static_cast<uint32_t>(top_->desc_full_o) >> job.queue) & 1;
@@ -106,6 +133,16 @@ void Bench::sample_desc() {
     return;
   }
   if (full) fail(&job, "descriptor accepted while its queue shows full");
+
+  // descriptor checks are made at acceptance
+  if (contract_checks() && !job.bad && !queue_enabled_[job.queue]) {
+    job.bad        = true;
+    job.bad_reason = REASON_DESC;
+  }
+  if (job.bad) {
+    err_expect_ |= ERR_DESC;
+    err_possible_ |= ERR_DESC;
+  }
   job.accepted         = true;
   job.arrived_idle     = output_ptr_[job.queue] == accepted_[job.queue].size();
   job.seq              = next_seq_[job.queue];
@@ -126,9 +163,11 @@ void Bench::sample_desc() {
   }
 }
 
-// Directed case: queue full_queue is disabled and filled to eight, a ninth
-// descriptor for it is held on the port, other queues then flow while it stays
-// full, and the ninth goes in once the queue is enabled and drains.
+// Directed case: sense requests are held, so queue full_queue fills to eight
+// behind its first admitted job. A ninth descriptor for it is held on the
+// port, other queues then flow while it stays full, and the ninth goes in once
+// requests flow again and the queue drains. The queue stays enabled, because a
+// descriptor accepted into a disabled queue completes ABORTED.
 void Bench::full_queue_step() {
   if (full_phase_ == FullPhase::OFF || full_phase_ == FullPhase::DONE || in_reset_) return;
   const int q     = options_.full_queue;
@@ -137,7 +176,7 @@ void Bench::full_queue_step() {
 
   switch (full_phase_) {
     case FullPhase::FILL:
-      if (accepted_[q].size() < QUEUE_DEPTH || desc_job_ >= 0) break;
+      if (!full || desc_job_ >= 0) break;
       full_phase_ = FullPhase::HOLD;
       full_since_ = cycle_;
       desc_job_   = pending_[q].front();
@@ -164,7 +203,7 @@ void Bench::full_queue_step() {
     case FullPhase::OTHERS:
       if (!full) {
         std::snprintf(text, sizeof text,
-                      "disabled queue %d holds 8 descriptors, desc_full_o bit is clear", q);
+                      "queue %d holds 8 descriptors, desc_full_o bit is clear", q);
         fail(nullptr, text);
         full_phase_ = FullPhase::DONE;
         break;
@@ -182,20 +221,8 @@ void Bench::full_queue_step() {
           others_left = others_left || (other != q && !pending_[other].empty());
         if ((full_others_ < FULL_OTHERS && others_left) || desc_job_ >= 0) break;
       }
-      std::printf("qld_sim: cycle %llu: %d descriptors of other queues taken, queue %d enabled\n",
-                  static_cast<unsigned long long>(cycle_), full_others_, q);
-      {
-        BackgroundAccess access;
-        access.write = true;
-        access.addr  = REG_QUEUE_CFG + 4 * q;
-        access.data  = 1u | (is_latency(q) ? 2u : 0u) |
-                      (static_cast<uint32_t>(options_.weights[q]) << 8);
-        access.done  = [this, q](const ApbResult& result) {
-          if (result.error) fail(nullptr, "QUEUE_CFG write to enable the full queue failed");
-          enabled_at_[q] = result.cycle;
-        };
-        background_.push_back(std::move(access));
-      }
+      std::printf("qld_sim: cycle %llu: %d descriptors of other queues taken, requests flow again\n",
+                  static_cast<unsigned long long>(cycle_), full_others_);
       full_phase_ = FullPhase::RESUME;
       desc_job_   = pending_[q].front();
       break;
@@ -219,6 +246,10 @@ void Bench::full_queue_step() {
 void Bench::drive_sreq() {
   sreq_ready_ =
       traffic_ && !in_reset_ && !(options_.gap > 0.0 && timing_rng_.uniform() < options_.gap);
+  if (full_phase_ == FullPhase::FILL || full_phase_ == FullPhase::HOLD ||
+      full_phase_ == FullPhase::OTHERS) {
+    sreq_ready_ = false;
+  }
   top_->sreq_ready_i = sreq_ready_;
 }
 
@@ -241,8 +272,15 @@ void Bench::sample_sreq() {
     fail(nullptr, text);
     return;
   }
+  // A descriptor aborted in its queue may still be admitted in the abort cycle
   size_t ptr = request_ptr_[queue];
-  while (ptr < accepted_[queue].size() && jobs_[accepted_[queue][ptr]].bad) ++ptr;
+  while (ptr < accepted_[queue].size()) {
+    const Job& next = jobs_[accepted_[queue][ptr]];
+    const bool admitted_at_abort =
+        next.bad_reason == REASON_ABORT && sreq_since_ <= next.abort_cycle + ADMIT_SLACK;
+    if (!next.bad || admitted_at_abort) break;
+    ++ptr;
+  }
   if (ptr >= accepted_[queue].size()) {
     std::snprintf(text, sizeof text, "sense request for queue %d job 0x%04x, no accepted job waits",
                   queue, id);
@@ -252,11 +290,13 @@ void Bench::sample_sreq() {
   request_ptr_[queue]   = ptr + 1;
   Job& job              = jobs_[accepted_[queue][ptr]];
   const qld::Code& code = codes_[job.code_slot];
+  const bool was_waiting = !job.bad;
   job.requested         = true;
   job.ctx               = ctx;
+  job.gen               = gen;
   job.request_cycle     = sreq_since_;
   ++left_queue_[queue];
-  --waiting_[queue];
+  if (was_waiting) --waiting_[queue];
 
   if (id != job.id || cols != code.cols || planes_m1 != job.sense || latency != job.latency) {
     std::snprintf(
@@ -318,6 +358,8 @@ void Bench::sample_sreq() {
   load.planes  = job.sense + 1;
   load.cols    = code.cols;
   load.latency = job.latency;
+  plan_load(load, job);
+  if (load.plan.empty()) return;
   loads_.push_back(load);
   loads_max_ = std::max(loads_max_, loads_.size());
 }
@@ -326,26 +368,77 @@ void Bench::sample_sreq() {
 // Sense beats
 // -----------------------------------------------------------------------------
 // A pending latency-class load starts at the next segment boundary. Other
-// loads take turns at random, so their segments interleave.
+// loads take turns at random, so their segments interleave. Stray beats go
+// out alone as one-beat segments between the segments of loads.
 void Bench::start_segment() {
   int pick = -1;
   for (size_t i = 0; i < loads_.size() && pick < 0; ++i) {
     if (loads_[i].latency) pick = static_cast<int>(i);
   }
   if (pick < 0) pick = static_cast<int>(timing_rng_.below(static_cast<uint32_t>(loads_.size())));
-  const Load& load = loads_[pick];
+  Load& load = loads_[pick];
   int length =
       timing_rng_.below(2) ? SEG_BEATS : 1 + static_cast<int>(timing_rng_.below(SEG_BEATS));
+
+  // a segment never crosses the end of a plane
+  int in_plane      = 0;
+  const int plane   = load.plan[load.next].plane;
+  for (size_t i = load.next; i < load.plan.size() && load.plan[i].plane == plane; ++i) ++in_plane;
+  if (load.next >= load.long_from && in_plane > SEG_BEATS) {
+    length         = SEG_BEATS + 1 + static_cast<int>(fault_rng_.below(8));
+    load.long_from = SIZE_MAX;
+  }
   seg_load_ = pick;
-  seg_left_ = std::min(length, load.cols - load.beat);
+  seg_left_ = std::min(length, in_plane);
+}
+
+void Bench::send_plan_beat(const qld::SenseFrame* frame, uint16_t id, const BeatPlan& beat,
+                           int ctx, int gen, bool last) {
+  const int z       = build_.z;
+  const size_t base = static_cast<size_t>(beat.beat) * z;
+
+  // bits Z and up carry noise, the block must ignore them
+  for (int w = 0; w < AXIS_WORDS; ++w) {
+    uint32_t word = random_word();
+    for (int j = 0; j < 32 && frame; ++j) {
+      int bit = 32 * w + j;
+      if (bit >= z) break;
+      const uint32_t value = frame->planes[beat.plane][base + bit] & 1;
+      word                 = (word & ~(1u << j)) | (value << j);
+    }
+    top_->s_axis_tdata_i[w] = word;
+  }
+  top_->s_axis_tuser_i =
+      static_cast<uint64_t>(beat.beat) | (static_cast<uint64_t>(beat.plane_field & 3) << 8) |
+      (static_cast<uint64_t>(gen) << 10) | (static_cast<uint64_t>(ctx) << 14) |
+      (static_cast<uint64_t>(id) << 17);
+  top_->s_axis_tlast_i  = last;
+  top_->s_axis_tvalid_i = 1;
 }
 
 void Bench::drive_sense() {
-  if (!traffic_ || in_reset_) {
+  if (in_reset_) {
     top_->s_axis_tvalid_i = 0;
     return;
   }
   if (beat_held_) return;
+
+  // stray beats only between segments, also before traffic starts
+  if (seg_load_ < 0) {
+    while (!strays_.empty() && !stray_still_stale(strays_.front())) strays_.pop_front();
+    if (!strays_.empty()) {
+      const StrayBeat& stray = strays_.front();
+      const qld::SenseFrame* frame = stray.job >= 0 ? &jobs_[stray.job].frame : nullptr;
+      send_plan_beat(frame, stray.id, stray.beat, stray.ctx, stray.gen, true);
+      seg_stray_ = true;
+      beat_held_ = true;
+      return;
+    }
+  }
+  if (!traffic_) {
+    top_->s_axis_tvalid_i = 0;
+    return;
+  }
 
   double gap = options_.gap;
   if (seg_load_ >= 0) gap = queue_gap(jobs_[loads_[seg_load_].job].queue);
@@ -359,43 +452,35 @@ void Bench::drive_sense() {
     return;
   }
 
-  // bits Z and up carry noise, the block must ignore them
-  const Load& load                  = loads_[seg_load_];
-  const Job& job                    = jobs_[load.job];
-  const std::vector<uint8_t>& plane = job.frame.planes[load.plane];
-  const int z                       = build_.z;
-  const size_t base                 = static_cast<size_t>(load.beat) * z;
-  for (int w = 0; w < AXIS_WORDS; ++w) {
-    uint32_t word = random_word();
-    for (int j = 0; j < 32; ++j) {
-      int bit = 32 * w + j;
-      if (bit >= z) break;
-      word = (word & ~(1u << j)) | (static_cast<uint32_t>(plane[base + bit] & 1) << j);
-    }
-    top_->s_axis_tdata_i[w] = word;
-  }
-  top_->s_axis_tuser_i =
-      static_cast<uint64_t>(load.beat) | (static_cast<uint64_t>(load.plane) << 8) |
-      (static_cast<uint64_t>(load.gen) << 10) | (static_cast<uint64_t>(load.ctx) << 14) |
-      (static_cast<uint64_t>(job.id) << 17);
-  top_->s_axis_tlast_i  = seg_left_ == 1;
-  top_->s_axis_tvalid_i = 1;
-  beat_held_            = true;
+  const Load& load     = loads_[seg_load_];
+  const BeatPlan& beat = load.plan[load.next];
+  bool last            = seg_left_ == 1;
+  if (beat.tlast >= 0) last = beat.tlast != 0;
+  send_plan_beat(&jobs_[load.job].frame, jobs_[load.job].id, beat, load.ctx, load.gen, last);
+  beat_held_ = true;
 }
 
 void Bench::sample_sense() {
   if (!beat_held_ || !top_->s_axis_tready_o) return;
   beat_held_ = false;
-  Load& load = loads_[seg_load_];
-  ++jobs_[load.job].beats_sent;
-  ++load.beat;
-  --seg_left_;
-  if (load.beat == load.cols) {
-    ++load.plane;
-    load.beat = 0;
+  if (seg_stray_) {
+    seg_stray_ = false;
+    strays_.pop_front();
+    ++stray_sent_;
+    err_expect_ |= ERR_STRAY;
+    err_possible_ |= ERR_STRAY;
+    return;
   }
+
+  // an early TLAST ends the segment where it stands
+  Load& load           = loads_[seg_load_];
+  const BeatPlan& beat = load.plan[load.next];
+  ++jobs_[load.job].beats_sent;
+  ++load.next;
+  --seg_left_;
+  if (beat.tlast == 1) seg_left_ = 0;
   if (seg_left_ == 0) {
-    if (load.plane == load.planes) loads_.erase(loads_.begin() + seg_load_);
+    if (load.next == load.plan.size()) loads_.erase(loads_.begin() + seg_load_);
     seg_load_ = -1;
   }
 }
@@ -419,7 +504,20 @@ void Bench::drive_sink() {
 }
 
 void Bench::sample_sink() {
-  if (!top_->m_axis_tvalid_o || !top_->m_axis_tready_i) return;
+  if (!top_->m_axis_tvalid_o) return;
+
+  // first cycle a job's output shows, for the abort outcomes
+  {
+    const uint32_t user = top_->m_axis_tuser_o;
+    const int queue     = (user >> 9) & 0xF;
+    const int id        = (user >> 13) & 0xFFFF;
+    if (queue < options_.queues && output_ptr_[queue] < accepted_[queue].size()) {
+      Job& job = jobs_[accepted_[queue][output_ptr_[queue]]];
+      if (job.id == id && job.presented_cycle == UINT64_MAX) job.presented_cycle = cycle_;
+    }
+  }
+
+  if (!top_->m_axis_tready_i) return;
   const uint32_t user = top_->m_axis_tuser_o;
   const bool last     = top_->m_axis_tlast_o != 0;
   const int beat      = user & 0xFF;
@@ -480,8 +578,10 @@ void Bench::sample_sink() {
     return;
   }
 
-  // data beat
-  const bool want_data = !job.bad && job.expect.result == qld::RES_CORRECTED;
+  // data beat, allowed only where the outcome may be the model's
+  const bool want_data = !job.bad && job.fault == FAULT_NONE &&
+                         job.expect.result == qld::RES_CORRECTED &&
+                         (job.abort_cycle == 0 || job.presented_cycle <= job.abort_cycle + OUTPUT_SLACK);
   const int cols       = out_cols(job);
   const int column     = job.out_beats++;
   if (!want_data) {
@@ -534,7 +634,7 @@ void Bench::finish_job(Job& job, const std::vector<uint32_t>& record) {
   const int seq        = static_cast<int>(field(words, 65, 8));
   char text[240];
 
-  if (job.bad) ++left_queue_[job.queue];
+  if (!job.requested) ++left_queue_[job.queue];
   job.done       = true;
   job.done_cycle = cycle_;
   --outstanding_[job.queue];
@@ -546,6 +646,7 @@ void Bench::finish_job(Job& job, const std::vector<uint32_t>& record) {
   }
   job.result     = result;
   job.iterations = iterations;
+  code_last_record_[job.code_slot & 1] = cycle_;
   ++completed_;
   last_completion_ = cycle_;
 
@@ -558,43 +659,19 @@ void Bench::finish_job(Job& job, const std::vector<uint32_t>& record) {
     fail(&job, text);
   }
 
-  // against the model
+  check_outcome(job, result, reason, iterations, flips, syn_weight);
   const int cols = out_cols(job);
-  if (job.bad) {
-    if (result != qld::RES_ABORTED || reason != REASON_DESC) {
-      std::snprintf(text, sizeof text,
-                    "invalid descriptor ended %s reason %d, expected ABORTED DESC",
-                    result_name(result), reason);
-      fail(&job, text);
-    }
-    if (job.out_beats != 0) fail(&job, "invalid descriptor sent data beats");
-  } else {
-    const qld::DecodeResult& expect = job.expect;
-    if (result != expect.result || reason != REASON_NONE || iterations != expect.iterations ||
-        flips != expect.flips || syn_weight != expect.syn_weight) {
-      std::snprintf(text, sizeof text,
-                    "status %s reason %d iterations %d flips %d syn_weight %d, model %s iterations "
-                    "%d flips %d syn_weight %d",
-                    result_name(result), reason, iterations, flips, syn_weight,
-                    result_name(expect.result), expect.iterations, expect.flips, expect.syn_weight);
-      fail(&job, text);
-    }
-    const int want_beats = expect.result == qld::RES_CORRECTED ? cols : 0;
-    if (job.out_beats != want_beats) {
-      std::snprintf(text, sizeof text, "%d data beats before the status, expected %d",
-                    job.out_beats, want_beats);
-      fail(&job, text);
-    }
-  }
 
   // rules that hold whatever the model says
   if (result == qld::RES_CORRECTED && syn_weight != 0)
     fail(&job, "CORRECTED with a nonzero syndrome weight");
-  if (!job.bad && iterations > job.iter_cap) fail(&job, "iterations past the job's cap");
+  if (!job.bad && result != qld::RES_ABORTED && iterations > job.iter_cap) {
+    fail(&job, "iterations past the job's cap");
+  }
   if (result == qld::RES_UNCORRECTABLE && iterations != job.iter_cap) {
     fail(&job, "UNCORRECTABLE before the iteration cap");
   }
-  if (options_.error_free && !job.bad &&
+  if (options_.error_free && !job.bad && result != qld::RES_ABORTED &&
       (result != qld::RES_CORRECTED || iterations != 0 || flips != 0)) {
     fail(&job, "error-free frame did not end CORRECTED after pass 0 with no flips");
   }
@@ -604,6 +681,37 @@ void Bench::finish_job(Job& job, const std::vector<uint32_t>& record) {
   }
   job.out_bits.clear();
   job.out_bits.shrink_to_fit();
+
+  // stale beats of the finished load, and a retry with the same job ID
+  if (job.requested && job.leftover.empty() && options_.stale > 0.0 &&
+      fault_rng_.uniform() < options_.stale) {
+    const int planes = job.sense + 1;
+    const int cols   = codes_[job.code_slot].cols;
+    for (int i = 0; i < STALE_BEATS; ++i) {
+      StrayBeat stray;
+      stray.job               = job.index;
+      stray.id                = job.id;
+      stray.ctx               = job.ctx;
+      stray.gen               = job.gen;
+      stray.beat.plane        = static_cast<int>(fault_rng_.below(planes));
+      stray.beat.plane_field  = stray.beat.plane;
+      stray.beat.beat         = static_cast<int>(fault_rng_.below(cols));
+      strays_.push_back(stray);
+    }
+  }
+  for (size_t i = 0; i < job.leftover.size() && i < STALE_BEATS; ++i) {
+    StrayBeat stray;
+    stray.job  = job.index;
+    stray.id   = job.id;
+    stray.ctx  = job.ctx;
+    stray.gen  = job.gen;
+    stray.beat = job.leftover[i];
+    strays_.push_back(stray);
+  }
+  job.leftover.clear();
+  if (options_.retry && result == qld::RES_ABORTED && !job.bad && job.retry_of < 0) {
+    retry_job(job);
+  }
 
   if (options_.verbose) {
     std::printf(

@@ -14,7 +14,8 @@ Bench::Bench(const Options& options, VerilatedContext* context)
     : options_(options),
       context_(context),
       top_(std::make_unique<Vqld_top>(context, "TOP")),
-      timing_rng_(options.seed * 0x9E3779B97F4A7C15ull + 0x5851F42D4C957F2Dull) {
+      timing_rng_(options.seed * 0x9E3779B97F4A7C15ull + 0x5851F42D4C957F2Dull),
+      fault_rng_(options.seed * 0xD1B54A32D192ED03ull + 0x8CB92BA72F3D8DD7ull) {
   build_.z          = QLD_Z;
   build_.num_ctx    = QLD_NUM_CTX;
   build_.msg_w      = QLD_MSG_W;
@@ -115,22 +116,45 @@ void Bench::reset() {
   for (int i = 0; i < RESET_CYCLES && !stopped(); ++i) tick();
   top_->rst_ni = 1;
   in_reset_    = false;
+  stray_sent_  = 0;
+  err_expect_  = 0;
 }
 
 // Every job not yet complete is lost without a status. Firmware programs the
 // block again and submits the lost jobs anew, in their old order, while the
 // first cycle after reset already carries an APB access and a descriptor.
 void Bench::reset_in_traffic() {
+  // beats still to come from the loads cut off, sent again as stale
+  strays_.clear();
+  for (const Load& load : loads_) {
+    for (size_t i = load.next; i < load.plan.size(); ++i) {
+      if (static_cast<int>(strays_.size()) >= options_.stale_after_reset) break;
+      StrayBeat stray;
+      stray.job  = load.job;
+      stray.id   = jobs_[load.job].id;
+      stray.ctx  = load.ctx;
+      stray.gen  = load.gen;
+      stray.beat = load.plan[i];
+      strays_.push_back(stray);
+    }
+  }
+
   int lost = 0;
   for (int q = 0; q < MAX_QUEUES; ++q) {
     std::deque<int> again;
     for (size_t i = output_ptr_[q]; i < accepted_[q].size(); ++i) {
-      Job& job       = jobs_[accepted_[q][i]];
-      job.accepted   = false;
-      job.requested  = false;
-      job.seq        = -1;
-      job.beats_sent = 0;
-      job.out_beats  = 0;
+      Job& job            = jobs_[accepted_[q][i]];
+      job.accepted        = false;
+      job.requested       = false;
+      job.seq             = -1;
+      job.beats_sent      = 0;
+      job.out_beats       = 0;
+      job.bad             = job.invalid;
+      job.bad_reason      = REASON_DESC;
+      job.abort_cycle     = 0;
+      job.abort_class     = -1;
+      job.presented_cycle = UINT64_MAX;
+      job.leftover.clear();
       job.out_bits.clear();
       again.push_back(job.index);
       ++lost;
@@ -152,9 +176,13 @@ void Bench::reset_in_traffic() {
   seg_load_  = -1;
   seg_left_  = 0;
   beat_held_ = false;
+  seg_stray_ = false;
   seg_open_  = false;
   sreq_held_ = false;
   m_held_    = false;
+  desc_blocked_.fill(false);
+  unblock_at_.fill(0);
+  table_blocked_.fill(false);
   std::printf("qld_sim: reset at cycle %llu, %d jobs lost and submitted again\n",
               static_cast<unsigned long long>(cycle_), lost);
 
@@ -165,7 +193,9 @@ void Bench::reset_in_traffic() {
   for (int i = 0; i < RESET_CYCLES && !stopped(); ++i) tick();
   top_->rst_ni = 1;
   in_reset_    = false;
-  traffic_     = !options_.reg_checks;
+  stray_sent_  = 0;
+  err_expect_  = 0;
+  traffic_     = !(options_.reg_checks || options_.periphery);
   if (!stopped()) program();
   traffic_         = true;
   last_completion_ = cycle_;
@@ -396,6 +426,7 @@ bool Bench::program() {
   }
 
   if (options_.reg_checks) check_registers_at_reset();
+  if (options_.periphery) check_periphery();
 
   // LLR tables
   for (int t = 0; t < options_.tables; ++t) {
@@ -419,6 +450,24 @@ bool Bench::program() {
     expect_reg(reg.addr, static_cast<uint32_t>(reg.value), reg.name);
   }
 
+  // stall stop, load timeout and interrupts
+  if (contract_checks()) {
+    const struct {
+      int value;
+      uint32_t addr;
+      const char* name;
+    } settings[] = {{options_.stall_passes, REG_STALL_PASSES, "STALL_PASSES"},
+                    {options_.load_timeout, REG_LOAD_TIMEOUT, "LOAD_TIMEOUT"}};
+    for (const auto& reg : settings) {
+      if (reg.value < 0) continue;
+      write_reg(reg.addr, static_cast<uint32_t>(reg.value));
+      expect_reg(reg.addr, static_cast<uint32_t>(reg.value), reg.name);
+    }
+    irq_enable_ = options_.irq_enable >= 0 ? static_cast<uint32_t>(options_.irq_enable) : ERR_ALL;
+    write_reg(REG_IRQ_ENABLE, irq_enable_);
+    expect_reg(REG_IRQ_ENABLE, irq_enable_, "IRQ_ENABLE");
+  }
+
   // Counters are captured before any queue is enabled, so every slot of the
   // run falls between this snapshot and the last one.
   if (options_.perf) {
@@ -426,13 +475,14 @@ bool Bench::program() {
     run_background();
   }
 
-  // queues, the directed full queue starts disabled
+  // queues, the disabled queue of the bad-descriptor case stays off
   for (int q = 0; q < options_.queues; ++q) {
     uint32_t config =
         1u | (is_latency(q) ? 2u : 0u) | (static_cast<uint32_t>(options_.weights[q]) << 8);
-    if (q == options_.full_queue) config &= ~1u;
+    if (q == options_.disabled_queue) config &= ~1u;
     write_reg(REG_QUEUE_CFG + 4 * q, config);
-    enabled_at_[q] = (config & 1u) ? cycle_ : UINT64_MAX;
+    enabled_at_[q]    = (config & 1u) ? cycle_ : UINT64_MAX;
+    queue_enabled_[q] = (config & 1u) != 0;
     expect_reg(REG_QUEUE_CFG + 4 * q, config, "QUEUE_CFG");
   }
 
@@ -569,7 +619,7 @@ int Bench::run() {
   // Descriptors may arrive while firmware programs the block, because queues
   // are enabled last. Register checks need the queues empty, so they wait.
   reset();
-  traffic_ = !options_.reg_checks;
+  traffic_ = !(options_.reg_checks || options_.periphery);
   if (!stopped() && program()) {
     traffic_             = true;
     const uint64_t start = cycle_;
@@ -583,7 +633,7 @@ int Bench::run() {
                        ((cap + 1) * 400 + 2000 + options_.latency_gap_max);
     }
     next_snapshot_ = cycle_ + options_.share_window;
-    while (completed_ < options_.frames && !stopped()) {
+    while (completed_ < static_cast<int>(jobs_.size()) && !stopped()) {
       if (next_reset_ < options_.reset_at.size() && !background_busy_ && background_.empty() &&
           cycle_ - start >= options_.reset_at[next_reset_]) {
         ++next_reset_;
@@ -594,6 +644,7 @@ int Bench::run() {
       track_backlog();
       check_admission();
       full_queue_step();
+      contract_step();
       if (options_.share_window > 0 && cycle_ >= next_snapshot_) {
         request_snapshot();
         next_snapshot_ += options_.share_window;
@@ -630,6 +681,8 @@ int Bench::run() {
     for (int q = 0; q < build_.num_queues; ++q) {
       expect_reg(REG_QUEUE_LEVEL + 4 * q, 0, "QUEUE_LEVEL after the run");
     }
+    if (!strays_.empty()) fail(nullptr, "stray beats left unsent after the run");
+    final_error_checks();
   }
   return report();
 }
@@ -709,6 +762,7 @@ int Bench::report() {
   report_perf();
   report_share();
   report_targets();
+  report_contract();
   if (worst) {
     std::printf(
         "qld_sim: latency class: %d jobs into an idle queue, worst %llu cycles at %d iterations, "
@@ -734,13 +788,13 @@ int Bench::report() {
   std::printf(
       "qld_sim: frames %d corrected %d uncorrectable %d stalled %d aborted %d mismatches %d "
       "incomplete %d errors %d cycles %llu (%.1f s, %.0f cycles/s)\n",
-      options_.frames, results[0], results[1], results[2], results[3], mismatches,
-      options_.frames - completed_, global_errors_, static_cast<unsigned long long>(cycle_),
+      static_cast<int>(jobs_.size()), results[0], results[1], results[2], results[3], mismatches,
+      static_cast<int>(jobs_.size()) - completed_, global_errors_, static_cast<unsigned long long>(cycle_),
       seconds, seconds > 0.0 ? cycle_ / seconds : 0.0);
   if (global_errors_ > 0) {
     std::printf("qld_sim: FAIL with %d errors outside job checks\n", global_errors_);
   }
-  int failed = options_.frames - passed;
+  int failed = static_cast<int>(jobs_.size()) - passed;
   std::printf("qld_sim: %d passed, %d failed\n", passed, failed);
   return (failed > 0 || global_errors_ > 0) ? 1 : 0;
 }

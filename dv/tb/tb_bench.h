@@ -33,6 +33,13 @@ constexpr uint32_t REG_QUANTUM       = 0x0020;
 constexpr uint32_t REG_BUCKET_RATE   = 0x0024;
 constexpr uint32_t REG_BUCKET_DEPTH  = 0x0028;
 constexpr uint32_t REG_BUCKET_LEVEL  = 0x002C;
+constexpr uint32_t REG_ERR_STATUS    = 0x0010;
+constexpr uint32_t REG_IRQ_ENABLE    = 0x0014;
+constexpr uint32_t REG_STRAY_COUNT   = 0x0018;
+constexpr uint32_t REG_STALL_PASSES  = 0x0030;
+constexpr uint32_t REG_LOAD_TIMEOUT  = 0x0034;
+constexpr uint32_t REG_ABORT         = 0x0040;
+constexpr uint32_t REG_ABORT_STATUS  = 0x0044;
 constexpr uint32_t REG_PERF_CTRL     = 0x0800;
 constexpr uint32_t REG_PERF_CYCLES   = 0x0804;
 constexpr uint32_t REG_PERF_CHARGED  = 0x0840;
@@ -60,13 +67,40 @@ constexpr int AXIS_WORDS   = AXIS_BITS / 32;
 constexpr int STATUS_BITS  = 73;
 constexpr int LLR_TABLES   = 8;
 constexpr int SENSE_MIX    = -1;
-constexpr int REASON_NONE  = 0;
-constexpr int REASON_DESC  = 1;
+constexpr int NO_JOB       = -1;
+constexpr int PHANTOM_JOB  = -2;
+constexpr int REASON_NONE    = 0;
+constexpr int REASON_DESC    = 1;
+constexpr int REASON_INPUT   = 2;
+constexpr int REASON_TIMEOUT = 3;
+constexpr int REASON_ABORT   = 4;
 constexpr int APB_TIMEOUT  = 256;
 constexpr int RESET_CYCLES = 8;
 constexpr int DRAIN_CYCLES = 2000;
 constexpr int PERF_WORDS   = 8;
 constexpr int PERF_SNAPSHOT = 1;
+
+// ERR_STATUS and IRQ_ENABLE bits
+constexpr uint32_t ERR_STRAY   = 1u << 0;
+constexpr uint32_t ERR_INPUT   = 1u << 1;
+constexpr uint32_t ERR_TIMEOUT = 1u << 2;
+constexpr uint32_t ERR_DESC    = 1u << 3;
+constexpr uint32_t ERR_QUEUE   = 1u << 4;
+constexpr uint32_t ERR_ALL     = 0x1F;
+
+constexpr uint32_t LOAD_TIMEOUT_RESET = 65536;
+constexpr uint32_t CODE_IN_USE        = 1u << 8;
+constexpr int MAX_CODE_SLOTS          = 296;
+
+// Cycles allowed between an abort write and the first output beat of a job
+// whose output had already started inside the block, and between a record
+// leaving and its queue's ABORT_STATUS bit or its code slot's in-use bit
+// clearing. None of these is fixed at the ports, so they are kept small.
+constexpr uint64_t OUTPUT_SLACK  = 4;
+constexpr uint64_t RELEASE_SLACK = 64;
+
+// Stale beats replayed after a job's record, at most
+constexpr int STALE_BEATS = 3;
 
 // Latency admission: how long a bulk descriptor may wait while latency jobs
 // hold every shared context, and the request delay allowed at admission
@@ -135,6 +169,24 @@ struct Options {
   bool exact_charge      = false;
   bool latency_target    = false;
   std::string name       = "run";
+
+  // contract checks: sense faults, aborts, bad descriptors, periphery
+  int stall_passes          = -1;
+  int load_timeout          = -1;
+  uint32_t faults           = 0;
+  double fault_rate         = 0.0;
+  double stale              = 0.0;
+  int stale_after_reset     = 0;
+  bool retry                = false;
+  int aborts                = 0;
+  int abort_gap_min         = 300;
+  int abort_gap_max         = 3000;
+  int disabled_queue        = -1;
+  int bad_queue             = 0;
+  int llr_rewrites          = 0;
+  int code_churn            = 0;
+  bool periphery            = false;
+  int irq_enable            = -1;
 };
 
 bool parse_options(int argc, char** argv, Options& options, std::string& error);
@@ -143,6 +195,29 @@ void print_usage();
 // -----------------------------------------------------------------------------
 // Jobs
 // -----------------------------------------------------------------------------
+// One beat of a load as the sense source sends it. Faults edit the plan.
+struct BeatPlan {
+  int plane       = 0;
+  int beat        = 0;
+  int plane_field = 0;
+  int tlast       = -1;
+};
+
+enum Fault { FAULT_NONE, FAULT_EARLY_TLAST, FAULT_MISSING_TLAST, FAULT_WRONG_PLANE, FAULT_ORDER,
+             FAULT_SILENCE, FAULT_KINDS };
+
+// Where a job stood when its queue was aborted
+enum AbortClass { ABORT_FIFO, ABORT_LOADING, ABORT_DECODING, ABORT_HELD, ABORT_STARTED,
+                  ABORT_CLASSES };
+
+struct StrayBeat {
+  int job     = -1;
+  uint16_t id = 0;
+  int ctx     = 0;
+  int gen     = 0;
+  BeatPlan beat;
+};
+
 struct Job {
   int index         = 0;
   int queue         = 0;
@@ -176,20 +251,32 @@ struct Job {
   uint64_t request_cycle = 0;
   uint64_t done_cycle    = 0;
   std::vector<uint8_t> out_bits;
+
+  // contract cases
+  bool invalid               = false;
+  int bad_reason            = REASON_DESC;
+  int fault                 = FAULT_NONE;
+  int gen                   = 0;
+  int retry_of              = -1;
+  uint64_t abort_cycle      = 0;
+  int abort_class           = -1;
+  uint64_t presented_cycle  = UINT64_MAX;
+  std::vector<BeatPlan> leftover;
 };
 
 // -----------------------------------------------------------------------------
 // Agent state
 // -----------------------------------------------------------------------------
 struct Load {
-  int job      = 0;
-  int ctx      = 0;
-  int gen      = 0;
-  int planes   = 1;
-  int cols     = 0;
-  int plane    = 0;
-  int beat     = 0;
-  bool latency = false;
+  int job          = 0;
+  int ctx          = 0;
+  int gen          = 0;
+  int planes       = 1;
+  int cols         = 0;
+  bool latency     = false;
+  size_t next      = 0;
+  size_t long_from = SIZE_MAX;
+  std::vector<BeatPlan> plan;
 };
 
 struct ApbResult {
@@ -325,6 +412,32 @@ class Bench {
   void dump_outstanding();
   int report();
 
+  // contract cases
+  void expect_job(Job& job);
+  void plan_load(Load& load, Job& job);
+  void send_plan_beat(const qld::SenseFrame* frame, uint16_t id, const BeatPlan& beat, int ctx,
+                      int gen, bool last);
+  bool stray_still_stale(const StrayBeat& stray) const;
+  void contract_step();
+  void abort_step();
+  void mark_abort(int queue, uint64_t cycle);
+  int abort_class(const Job& job) const;
+  void poll_abort_status();
+  void rewrite_step();
+  void churn_step();
+  bool code_surely_busy(int slot, uint64_t since) const;
+  bool code_surely_idle(int slot) const;
+  void retry_job(const Job& job);
+  void check_outcome(Job& job, int result, int reason, int iterations, int flips,
+                     int syn_weight);
+  void check_irq();
+  void final_error_checks();
+  void report_contract();
+  void check_periphery();
+  void first_cycle_accesses();
+  bool contract_checks() const;
+  void present_phantom();
+
   // shared helpers
   int own_syndrome_weight(const qld::Code& code, const std::vector<uint8_t>& bits) const;
   int out_cols(const Job& job) const;
@@ -350,6 +463,7 @@ class Bench {
   std::vector<std::array<int, 8>> tables_;
   std::vector<Job> jobs_;
   qld::Rng timing_rng_;
+  qld::Rng fault_rng_;
 
   std::chrono::steady_clock::time_point start_ = std::chrono::steady_clock::now();
   uint64_t cycle_                              = 0;
@@ -438,6 +552,42 @@ class Bench {
   int busy_max_     = 0;
   size_t loads_max_ = 0;
   int interleaved_  = 0;
+
+  // contract cases
+  std::deque<StrayBeat> strays_;
+  bool seg_stray_              = false;
+  uint64_t stray_sent_         = 0;
+  uint32_t err_expect_         = 0;
+  uint32_t err_possible_       = 0;
+  uint32_t irq_enable_         = 0;
+  std::array<bool, MAX_QUEUES> queue_enabled_{};
+  std::array<bool, MAX_QUEUES> desc_blocked_{};
+  std::array<uint64_t, MAX_QUEUES> unblock_at_{};
+  std::array<bool, LLR_TABLES> table_blocked_{};
+  std::array<bool, 2> code_blocked_{};
+  int phantom_left_            = 0;
+  uint64_t phantom_desc_       = 0;
+  int phantoms_sent_           = 0;
+  uint64_t next_abort_         = 0;
+  int aborts_done_             = 0;
+  int abort_pick_              = 0;
+  bool abort_busy_             = false;
+  std::array<int, ABORT_CLASSES> abort_classes_{};
+  std::array<int, FAULT_KINDS> fault_counts_{};
+  int retries_                 = 0;
+  int rewrites_done_           = 0;
+  int rewrites_mid_load_       = 0;
+  bool rewrite_busy_           = false;
+  uint64_t next_rewrite_       = 0;
+  uint64_t next_abort_poll_    = 0;
+  bool irq_failed_             = false;
+  int churn_done_              = 0;
+  int churn_refused_           = 0;
+  int churn_rewritten_         = 0;
+  bool churn_busy_             = false;
+  uint64_t next_churn_         = 0;
+  bool disabled_enabled_       = false;
+  std::array<uint64_t, 2> code_last_record_{};
 
   // stability
   bool sreq_held_       = false;

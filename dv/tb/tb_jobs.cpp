@@ -142,6 +142,8 @@ void Bench::make_jobs() {
     }
   }
 
+  // room for retries, so references to jobs stay valid
+  jobs_.reserve(2 * static_cast<size_t>(options_.frames) + 16);
   jobs_.resize(options_.frames);
   for (int i = 0; i < options_.frames; ++i) {
     Job& job      = jobs_[i];
@@ -163,6 +165,7 @@ void Bench::make_jobs() {
       } else {
         job.sense = 4 + static_cast<int>(rng.below(4));
       }
+      job.invalid = true;
       continue;
     }
 
@@ -175,16 +178,18 @@ void Bench::make_jobs() {
     }
 
     job.frame = channel(code, job.codeword, job.sense, job.rber, rng);
-    qld::DecodeConfig config;
-    config.msg_w         = build_.msg_w;
-    config.offset        = options_.offset;
-    config.limit         = limit_;
-    config.iter_cap      = job.iter_cap;
-    config.llr_table     = tables_[job.llr_tbl];
-    std::vector<int> llr = qld::map_llr(config, job.frame);
-    job.expect           = qld::decode(code, config, llr);
-    check_model(job);
+    expect_job(job);
+
+    // sense faults draw from their own stream, so other runs keep their jobs
+    if (options_.faults != 0 && fault_rng_.uniform() < options_.fault_rate) {
+      std::vector<int> kinds;
+      for (int kind = 1; kind < FAULT_KINDS; ++kind) {
+        if ((options_.faults >> kind) & 1) kinds.push_back(kind);
+      }
+      job.fault = kinds[fault_rng_.below(static_cast<uint32_t>(kinds.size()))];
+    }
   }
+  if (options_.bad_queue > 0) phantom_left_ = options_.bad_queue;
 }
 
 // Independent checks of the expected result against the definitions of the

@@ -112,6 +112,106 @@ bool parse_sense(const std::string& text, int& sense) {
   return false;
 }
 
+bool parse_faults(const std::string& text, uint32_t& faults) {
+  static const char* const names[FAULT_KINDS] = {"",      "early-tlast", "missing-tlast",
+                                                 "wrong-plane", "order", "silence"};
+  for (const std::string& item : split(text, ',')) {
+    bool known = false;
+    for (int kind = 1; kind < FAULT_KINDS; ++kind) {
+      if (item == names[kind] || item == "all") {
+        faults |= 1u << kind;
+        known = true;
+      }
+    }
+    if (!known) return false;
+  }
+  return faults != 0;
+}
+
+bool parse_range(const std::string& text, int& low, int& high) {
+  const size_t colon = text.find(':');
+  long long first    = 0;
+  long long second   = 0;
+  if (colon == std::string::npos || !to_long(text.substr(0, colon), first) ||
+      !to_long(text.substr(colon + 1), second) || first < 1 || second < first ||
+      second > 1000000) {
+    return false;
+  }
+  low  = static_cast<int>(first);
+  high = static_cast<int>(second);
+  return true;
+}
+
+// Options of the contract cases, kept in one block
+bool parse_contract_option(const std::string& name, const std::string& value, Options& options,
+                           bool& ok) {
+  long long number = 0;
+  double real      = 0.0;
+  if (name == "--stall-passes") {
+    ok                   = to_long(value, number) && number >= 0 && number <= 255;
+    options.stall_passes = static_cast<int>(number);
+  } else if (name == "--load-timeout") {
+    ok                   = to_long(value, number) && number >= 1 && number <= 0xFFFFF;
+    options.load_timeout = static_cast<int>(number);
+  } else if (name == "--sense-faults") {
+    ok = parse_faults(value, options.faults);
+  } else if (name == "--fault-rate") {
+    ok                 = to_double(value, real) && real > 0.0 && real <= 1.0;
+    options.fault_rate = real;
+  } else if (name == "--stale") {
+    ok            = to_double(value, real) && real >= 0.0 && real <= 1.0;
+    options.stale = real;
+  } else if (name == "--stale-after-reset") {
+    ok                        = to_long(value, number) && number >= 1 && number <= 64;
+    options.stale_after_reset = static_cast<int>(number);
+  } else if (name == "--aborts") {
+    ok             = to_long(value, number) && number >= 1 && number <= 10000;
+    options.aborts = static_cast<int>(number);
+  } else if (name == "--abort-gap") {
+    ok = parse_range(value, options.abort_gap_min, options.abort_gap_max);
+  } else if (name == "--disabled-queue") {
+    ok                     = to_long(value, number) && number >= 0 && number < MAX_QUEUES;
+    options.disabled_queue = static_cast<int>(number);
+  } else if (name == "--bad-queue") {
+    ok                = to_long(value, number) && number >= 1 && number <= 1000;
+    options.bad_queue = static_cast<int>(number);
+  } else if (name == "--llr-rewrite") {
+    ok                   = to_long(value, number) && number >= 1 && number <= 1000;
+    options.llr_rewrites = static_cast<int>(number);
+  } else if (name == "--code-churn") {
+    ok                 = to_long(value, number) && number >= 1 && number <= 1000;
+    options.code_churn = static_cast<int>(number);
+  } else if (name == "--irq-enable") {
+    ok                 = to_long(value, number) && number >= 0 && number <= 0x1F;
+    options.irq_enable = static_cast<int>(number);
+  } else {
+    return false;
+  }
+  return true;
+}
+
+bool check_contract_options(const Options& options, std::string& error) {
+  if ((options.faults != 0) != (options.fault_rate > 0.0)) {
+    error = "--sense-faults and --fault-rate go together";
+  } else if (options.disabled_queue >= options.queues) {
+    error = "--disabled-queue names a queue that is not in use";
+  } else if ((options.periphery || options.code_churn > 0) && options.reg_checks) {
+    error = "--periphery and --code-churn do not mix with --reg-checks";
+  } else if (options.code_churn > 0 && options.code2.empty()) {
+    error = "--code-churn needs --code2";
+  } else if (options.llr_rewrites > 0 && options.sense == qld::SENSE_HARD) {
+    error = "--llr-rewrite needs soft jobs";
+  } else if (options.stale_after_reset > 0 && options.reset_at.empty()) {
+    error = "--stale-after-reset needs --reset-at";
+  } else if (options.full_queue >= 0 &&
+             (options.aborts > 0 || options.disabled_queue >= 0 || options.code_churn > 0)) {
+    error = "--full-queue does not mix with aborts, a disabled queue or code churn";
+  } else {
+    return true;
+  }
+  return false;
+}
+
 }  // namespace
 
 void print_usage() {
@@ -155,11 +255,28 @@ void print_usage() {
       "  --latency-gap MIN:MAX   one latency job per queue at a time, each released MIN to MAX\n"
       "                          cycles after the previous one finished\n"
       "  --latency-target        report the latency bound over jobs that met busy bulk contexts\n"
-      "  --full-queue Q          directed case: fill queue Q while disabled, hold a ninth\n"
+      "  --full-queue Q          directed case: fill queue Q behind a held request, hold a ninth\n"
       "  --perf                  read the performance counters and report issue rates\n"
       "  --share-window N        snapshot every N cycles and report fair share (implies --perf)\n"
       "  --exact-charge          charged slots must equal (iterations + 1) x slots per job\n"
-      "  --name TEXT             scenario name in target lines\n");
+      "  --name TEXT             scenario name in target lines\n"
+      "contract cases:\n"
+      "  --stall-passes N        STALL_PASSES register, the model stops the same way\n"
+      "  --load-timeout N        LOAD_TIMEOUT register (cycles)\n"
+      "  --sense-faults LIST     early-tlast, missing-tlast, wrong-plane, order, silence or all\n"
+      "  --fault-rate P          probability that a job's load carries one of those faults\n"
+      "  --stale P               probability of replaying a finished load's beats as stale\n"
+      "  --stale-after-reset N   send N beats of the loads cut off by each reset after it\n"
+      "  --retry                 resubmit every ABORTED job once with the same job ID\n"
+      "  --aborts N              abort a queue N times, aimed at each place a job can stand\n"
+      "  --abort-gap MIN:MAX     cycles between aborts (default 300:3000)\n"
+      "  --disabled-queue Q      queue Q starts disabled and is enabled halfway\n"
+      "  --bad-queue N           N descriptors naming a queue at or above NUM_QUEUES\n"
+      "  --llr-rewrite N         rewrite the LLR table of a loading soft job N times\n"
+      "  --code-churn N          code-slot writes while in use (refused) and while idle\n"
+      "  --periphery             every register field, error response, interrupt and a reset\n"
+      "                          with an access on every port in its first cycle\n"
+      "  --irq-enable MASK       IRQ_ENABLE during traffic (default 0x1F)\n");
 }
 
 bool parse_options(int argc, char** argv, Options& options, std::string& error) {
@@ -196,6 +313,14 @@ bool parse_options(int argc, char** argv, Options& options, std::string& error) 
     }
     if (name == "--latency-target") {
       options.latency_target = true;
+      continue;
+    }
+    if (name == "--retry") {
+      options.retry = true;
+      continue;
+    }
+    if (name == "--periphery") {
+      options.periphery = true;
       continue;
     }
     if (name == "--help" || name == "-h") {
@@ -322,7 +447,7 @@ bool parse_options(int argc, char** argv, Options& options, std::string& error) 
       options.perf         = true;
     } else if (name == "--name") {
       options.name = value;
-    } else {
+    } else if (!parse_contract_option(name, value, options, ok)) {
       error = "unknown option " + name;
       return false;
     }
@@ -380,13 +505,14 @@ bool parse_options(int argc, char** argv, Options& options, std::string& error) 
     int jobs        = 0;
     for (int i = 0; i < options.frames; ++i) jobs += i % options.queues == queue;
     if (!options.queue_jobs.empty() && queue < options.queues) jobs = options.queue_jobs[queue];
-    if (queue >= options.queues || options.queues < 2 || jobs <= QUEUE_DEPTH ||
+    if (queue >= options.queues || options.queues < 2 || jobs <= QUEUE_DEPTH + 1 ||
         !options.reset_at.empty() || options.reg_checks) {
-      error = "--full-queue needs a queue in use with more than 8 jobs, another queue, and no "
+      error = "--full-queue needs a queue in use with more than 9 jobs, another queue, and no "
               "--reset-at or --reg-checks";
       return false;
     }
   }
+  if (!check_contract_options(options, error)) return false;
   if (options.error_free) options.rber = 0.0;
   return true;
 }
