@@ -22,21 +22,28 @@ reading of the plan. A row whose cover is not yet built says so.
         ran against itself is restored from a stale
         save RAM
    2    A job ends at a context switch and its context  High      A job's end cancels its drain or restore and    top-rotate4 (terminal results at
-        is re-admitted while the drain still writes.              clears S. A context is freed only when nothing  switches, re-admission). Aborts are not
-        An abort hits the staged context, which never             in flight carries its tag                       built yet
-        completes
-   3    A chased plane ends early and the pass stalls,  High      Load tags with generations, self-describing     Load tags: top-z64-reset (stale beats
-        a missing TLAST drops the next job's packet,              beats, absorb by count, load timeout, failed    after reset). Input checks are not built
-        or stale beats land in a retried job                      loads release the chasing pass, pass 0 reads    yet
-                                                                  no sign word
+        is re-admitted while the drain still writes.              clears S. A context is freed only when nothing  switches, re-admission). top-z64-abort
+        An abort hits the staged context, which never             in flight carries its tag                       and top-z64c3-abort (aborts of jobs
+        completes                                                                                                 queued, loading, decoding, staged or
+                                                                                                                  draining, held by back-pressure and
+                                                                                                                  sending output)
+   3    A chased plane ends early and the pass stalls,  High      Load tags with generations, self-describing     top-z64-sense-faults (every malformed
+        a missing TLAST drops the next job's packet,              beats, absorb by count, load timeout, failed    case under traffic, LOAD_TIMEOUT, stale
+        or stale beats land in a retried job                      loads release the chasing pass, pass 0 reads    beats after records, retries with the
+                                                                  no sign word                                    job ID reused), top-z64-reset-stale
+                                                                                                                  (stale beats after reset, job IDs
+                                                                                                                  reused)
    4    A ninth descriptor for a full queue blocks      High      Per-queue full vector, desc_ready_o low only    top-team (the source uses the vector),
         every other queue on the descriptor port                  for a full queue                                top-fullqueue
-   5    A code or LLR table is rewritten while a job    High      Code-slot writes get PSLVERR while the slot is  top-regs (PSLVERR). In-use counts and
-        uses it                                                   enabled. The LLR table is copied into the       the rewrite test are not built yet
-                                                                  context at admission
+   5    A code or LLR table is rewritten while a job    High      Code-slot writes get PSLVERR while the slot is  top-z64-periphery (PSLVERR on a slot in
+        uses it                                                   enabled. The LLR table is copied into the       use, in-use bit, rewrite while idle,
+                                                                  context at admission                            every job bit-exact),
+                                                                                                                  top-z64-llr-rewrite (table rewritten
+                                                                                                                  during a soft load)
    6    A bulk packet or a long soft load delays a      High      Tagged segments of up to 16 beats on both       top-latency, make target-latency (hard
-        latency job past its limit                                streams, latency work first at segment          bulk jobs, soft jobs not built yet)
-                                                                  boundaries
+        latency job past its limit                                streams, latency work first at segment          bulk jobs), top-z64c3-latency-soft (soft
+                                                                  boundaries                                      bulk jobs loading and correcting beside
+                                                                                                                  latency jobs)
    7    Weight-1 queues of the team's run are owed      High      None. Slots are charged exactly and picks       top-share, make target-share. The miss
         under four passes per window, so pass and                 follow the deficits, and the run reports the    is listed in the known issues
         admission granularity alone exceed 10%                    real figures

@@ -41,6 +41,61 @@ The harness applies the checks of Table 1 to every job.
    states on registers
    =====================================  ==================================================
 
+A job that the harness disturbs on purpose has a set of allowed outcomes
+instead of one. Table 2 gives them. An ABORTED record must carry one of the
+allowed reasons and no data beats, and any other result must match the model
+exactly. The iterations, flips and syndrome weight of an ABORTED record are not
+checked, because the specification does not define them.
+
+.. table:: Table 2. Allowed outcomes of disturbed jobs
+
+   ==================================================  ==================================================
+   Job                                                 Allowed outcome
+   ==================================================  ==================================================
+   Disabled code slot, sense above 3, or queue         ABORTED, DESC, in order and with no sense request
+   disabled at acceptance
+   Load with a wrong plane field, two beats swapped,   ABORTED, INPUT
+   a plane end or a 16th beat without TLAST
+   Plane cut short by an early TLAST                   ABORTED, INPUT or TIMEOUT
+   Source silent before the end of the load            ABORTED, TIMEOUT
+   Queue aborted, job still in the FIFO                ABORTED, queue abort (a sense request is allowed
+                                                       only within 32 cycles of the write, and its beats
+                                                       are then sent in full)
+   Queue aborted, job holding a context, first output  ABORTED, queue abort
+   beat shown more than 8 cycles after the write
+   Queue aborted, first output beat shown within 8     ABORTED with queue abort, or the model's result
+   cycles after the write
+   Queue aborted, first output beat shown before the   The model's result
+   write
+   ==================================================  ==================================================
+
+The 8-cycle window stands for the point at which the block counts an output as
+started, which the ports do not show. Descriptors of the queue being aborted,
+of a queue being enabled, and naming an LLR table or code slot being rewritten
+are held back around the write, so no acceptance or admission is in doubt.
+
+Runs of the contract cases also check the error registers. Table 3 lists the
+checks.
+
+.. table:: Table 3. Error register checks
+
+   ==================  ==========================================================================
+   Register or port    Check
+   ==================  ==========================================================================
+   ERR_STATUS          After the run it holds exactly the bits of the events made: stray beats
+                       sent, INPUT and TIMEOUT reasons seen, bad descriptors and descriptors for
+                       a queue at or above NUM_QUEUES accepted. A write of ones clears it
+   STRAY_COUNT         Equals the stray beats sent since the last reset. A beat is sent as stray
+                       only while no unfinished job holds its load tag
+   irq_o               Never high while no enabled error could have been made. After the run it
+                       equals ERR_STATUS & IRQ_ENABLE being nonzero, and it falls within two
+                       cycles of the clear
+   ABORT_STATUS        Polled during abort runs. A bit must be set while a job accepted before
+                       its abort is open (from 8 cycles after the write) and clear 64 cycles
+                       after the last such record. It reads 0 after the run
+   CODE_CTRL in use    Set while a job of the slot is still loading, clear after the run
+   ==================  ==========================================================================
+
 3. Tests
 ========
 
@@ -49,43 +104,72 @@ passed and failed counts. A test that fails and is listed in
 dv/tests/known_failures.txt is reported as known and does not fail the run.
 Every such test also appears in doc/known_issues.rst. The top-level scenarios
 are defined in dv/tb/tb.mk, and the builds they run on are given in
-dv/builds.mk. Table 2 lists them.
+dv/builds.mk. Table 4 lists them.
 
-.. table:: Table 2. Tests
+.. table:: Table 4. Tests
 
-   ===================  =========  ==========================================================
-   Target               Build      Purpose
-   ===================  =========  ==========================================================
-   unit-model           none       Model self-test, hand-worked cases, compiler rules
-   unit-cnu             several    Banks, moves, drain and restore, c2v, check state
-   unit-perm            several    Every shift both ways, back to back, resets
-   unit-vnu             several    Posterior, v2c, clamps, split columns, flips
-   top-team             default    The team's run (60 frames in CI)
-   top-random           default    Random hard jobs, back-pressure, input gaps
-   top-error-free       default    Error-free frames stop after pass 0
-   top-edge             default    Shifts 0 and Z - 1, two-slot columns
-   top-saturated        default    Saturated, confidently wrong LLRs
-   top-short-mix        default    Short code mixed with the default code
-   top-rotate3          default    Three contexts rotating through bank S
-   top-rotate4          default    Four contexts rotating, terminal results at switches
-   top-regs             default    Register read-back and error responses
-   top-bad-desc         default    Bad descriptors (feature not built, known failure)
-   top-soft             default    Soft sensing (feature not built, known failure)
-   top-z64-two-ctx      z64        Two contexts alternating for more than 60 passes each
-   top-z64-random       z64        Random jobs, two codes, back-pressure
-   top-z64-reset        z64        Resets in mid-traffic, access in the first cycle after
-   top-z64-error-free   z64        Error-free frames at Z = 64
-   top-latency-admit    z64        Latency jobs never hold every context while bulk waits
-   top-fullqueue        z64        A full queue blocks only itself, then resumes
-   top-z64c3-random     z64c3      Three contexts, seven queues
-   top-layout           layout     Layout size, Z = 16, MAX_ROWS = 8
-   top-z128-edge        z128       Shifts 0 and Z - 1, two-slot columns at Z = 128
-   top-z128-random      z128       Eight contexts, 6-bit messages, 16 queues
-   top-util             z64c3      Issue-rate counters and occupancy
-   top-share            z64c3      Fair share over 20,000-cycle windows, credit conservation
-   top-latency          z64c3      Latency bound with bulk jobs at capped 60 iterations
-   unit-sched           several    Admission, deficits, bucket, bank S, chasing
-   ===================  =========  ==========================================================
+   ====================  =========  ==========================================================
+   Target                Build      Purpose
+   ====================  =========  ==========================================================
+   unit-model            none       Model self-test, hand-worked cases, compiler rules
+   unit-cnu              several    Banks, moves, drain and restore, c2v, check state
+   unit-perm             several    Every shift both ways, back to back, resets
+   unit-vnu              several    Posterior, v2c, clamps, split columns, flips
+   top-team              default    The team's run (60 frames in CI)
+   top-random            default    Random hard jobs, back-pressure, input gaps
+   top-error-free        default    Error-free frames stop after pass 0
+   top-edge              default    Shifts 0 and Z - 1, two-slot columns
+   top-saturated         default    Saturated, confidently wrong LLRs
+   top-short-mix         default    Short code mixed with the default code
+   top-rotate3           default    Three contexts rotating through bank S
+   top-rotate4           default    Four contexts rotating, terminal results at switches
+   top-regs              default    Register read-back and error responses
+   top-bad-desc          default    Invalid sense mode, disabled code slot and a queue disabled
+                                    for the first half of the run, all ABORTED DESC in order
+   top-soft              default    SOFT1 to SOFT3 jobs mixed with hard ones, three LLR tables
+   top-z64-two-ctx       z64        Two contexts alternating for more than 60 passes each
+   top-z64-random        z64        Random jobs, two codes, back-pressure
+   top-z64-reset         z64        Resets in mid-traffic, APB access in the first cycle after
+   top-z64-error-free    z64        Error-free frames at Z = 64
+   top-latency-admit     z64        Latency jobs never hold every context while bulk waits
+   top-fullqueue         z64        A full queue blocks only itself, then resumes
+   top-z64-soft          z64        Soft and hard jobs over four queues, four LLR tables and
+                                    two codes, with back-pressure and input gaps
+   top-z64-soft-sat      z64        Soft jobs with every LLR saturated at RBER 1.2e-2
+   top-z64-stall         z64        STALL_PASSES 3, jobs end STALLED as the model says
+   top-z64-llr-rewrite   z64        LLR table of a loading soft job rewritten, the job keeps its
+                                    copy and later jobs take the new table
+   top-z64-sense-faults  z64        Every sense fault of Table 2 on 30% of the loads under
+                                    traffic, LOAD_TIMEOUT 2000, stale beats after records,
+                                    aborted jobs retried with the same job ID
+   top-z64-reset-stale   z64        Resets in mid-traffic with a stale beat, a descriptor and an
+                                    APB access in the first cycle after, lost jobs resubmitted
+                                    with their job IDs
+   top-z64-abort         z64        40 queue aborts aimed in turn at jobs queued, loading,
+                                    decoding, held by back-pressure and sending output
+   top-z64c3-abort       z64c3      The same with two bulk contexts, so aborts meet staged and
+                                    draining contexts, and two codes
+   top-z64-bad-desc      z64        Bad descriptors, a disabled queue and descriptors for queues
+                                    at or above NUM_QUEUES under traffic
+   top-z64-periphery     z64        Every register field, every PSLVERR case, interrupts, reset
+                                    alone with an access on every port in its first cycle, code
+                                    slots refused while in use and rewritten while idle
+   top-z64c3-latency-    z64c3      Latency bound while bulk SOFT3 and SOFT2 jobs load, decode
+   soft                             to the cap and correct
+   top-z64c3-random      z64c3      Three contexts, seven queues
+   top-layout            layout     Layout size, Z = 16, MAX_ROWS = 8
+   top-z128-edge         z128       Shifts 0 and Z - 1, two-slot columns at Z = 128
+   top-z128-random       z128       Eight contexts, 6-bit messages, 16 queues
+   top-util              z64c3      Issue-rate counters and occupancy
+   top-share             z64c3      Fair share over 20,000-cycle windows, credit conservation
+   top-latency           z64c3      Latency bound with bulk jobs at capped 60 iterations
+   unit-sched            several    Admission, deficits, bucket, bank S, chasing
+   ====================  =========  ==========================================================
+
+Each contract case fails when what it asks for did not happen: a sense fault
+kind never injected, an abort target never caught, no LLR rewrite landing
+during a load, no code-slot write tried both in use and idle, or no job that
+the model stalls.
 
 The full target scenarios run outside CI as make target-util, target-share
 and target-latency, and make fer compares the model's soft-read FER with the
@@ -94,16 +178,13 @@ sum-product reference (doc/fer.rst).
 4. Planned Cases
 ================
 
-The cases of Table 3 are part of the plan for features that are not built yet.
+The cases of Table 5 are part of the plan but have no test yet.
 
-.. table:: Table 3. Planned cases
+.. table:: Table 5. Planned cases
 
    ============================================================  ==============================
    Case                                                          Feature
    ============================================================  ==============================
    A chased load pauses for 2,000 cycles while bulk work runs    Chasing
    Latency job arrives while two bulk contexts alternate         Latency class
-   Malformed sense input under traffic                           Input checks
-   Aborts mid-iteration, of a staged or draining context         Queue abort
-   Code and LLR tables rewritten while in use                    Register periphery
    ============================================================  ==============================

@@ -105,7 +105,8 @@ TOP_ARGS_regs        := --code r889.qct --code2 s1632.qct --reg-checks --full-ou
 
 TOP_NAMES   += bad-desc
 TOP_BIN_bad-desc     := $(OBJ)/qld_sim
-TOP_ARGS_bad-desc    := --code r889.qct --bad-desc 0.3 --queues 4 --frames 24 --seed 31
+TOP_ARGS_bad-desc    := --code r889.qct --bad-desc 0.3 --disabled-queue 3 --queues 4 --frames 24 \
+                        --seed 31
 
 TOP_NAMES   += soft
 TOP_BIN_soft         := $(OBJ)/qld_sim
@@ -144,6 +145,75 @@ TOP_NAMES   += fullqueue
 TOP_BIN_fullqueue       := $(TB_SIM_Z64)
 TOP_ARGS_fullqueue      := --code r889_z64.qct --rber 4e-3 --queues 4 --full-queue 2 --frames 48 \
                            --seed 73
+
+# -----------------------------------------------------------------------------
+# Contract cases: soft sensing, sense faults, aborts, bad descriptors, periphery
+# -----------------------------------------------------------------------------
+TOP_NAMES   += z64-soft
+TOP_BIN_z64-soft        := $(TB_SIM_Z64)
+TOP_ARGS_z64-soft       := --code r889_z64.qct --code2 t_edge_z64.qct --sense mix --tables 4 \
+                           --rber 8e-3 --queues 4 --latency-queues 3 --bp 0.2 --gap 0.1 --frames 32 \
+                           --seed 151
+
+TOP_NAMES   += z64-soft-sat
+TOP_BIN_z64-soft-sat    := $(TB_SIM_Z64)
+TOP_ARGS_z64-soft-sat   := --code r889_z64.qct --sense mix --llr 7,7,7,7,-8,-8,-8,-8 --rber 1.2e-2 \
+                           --iter-cap 12 --queues 4 --latency-queues 3 --frames 16 --seed 157
+
+TOP_NAMES   += z64-stall
+TOP_BIN_z64-stall       := $(TB_SIM_Z64)
+TOP_ARGS_z64-stall      := --code r889_z64.qct --sense mix --tables 2 --rber 1.2e-2 --iter-cap 40 \
+                           --stall-passes 3 --queues 4 --latency-queues 3 --frames 16 --seed 163
+
+TOP_NAMES   += z64-llr-rewrite
+TOP_BIN_z64-llr-rewrite := $(TB_SIM_Z64)
+TOP_ARGS_z64-llr-rewrite := --code r889_z64.qct --sense mix --tables 2 --rber 6e-3 --llr-rewrite 8 \
+                            --queues 4 --latency-queues 3 --gap 0.3 --frames 32 --seed 197
+
+TOP_NAMES   += z64-sense-faults
+TOP_BIN_z64-sense-faults := $(TB_SIM_Z64)
+TOP_ARGS_z64-sense-faults := --code r889_z64.qct --sense mix --rber 4e-3 --queues 4 \
+                             --latency-queues 3 --sense-faults all --fault-rate 0.3 \
+                             --load-timeout 2000 --stale 0.2 --retry --bp 0.2 --gap 0.1 \
+                             --frames 48 --seed 167 --watchdog 30000
+
+TOP_NAMES   += z64-reset-stale
+TOP_BIN_z64-reset-stale := $(TB_SIM_Z64)
+TOP_ARGS_z64-reset-stale := --code r889_z64.qct --sense mix --rber 4e-3 --queues 4 --latency-queues 3 \
+                            --reset-at 4000,9000 --stale-after-reset 4 --stale 0.2 --gap 0.1 \
+                            --frames 32 --seed 173
+
+TOP_NAMES   += z64-abort
+TOP_BIN_z64-abort       := $(TB_SIM_Z64)
+TOP_ARGS_z64-abort      := --code r889_z64.qct --sense mix --rber 1.2e-2 --iter-cap 30 --queues 4 \
+                           --latency-queues 3 --aborts 40 --abort-gap 200:1500 --bp 0.3 \
+                           --bp-burst 200 --gap 0.1 --frames 80 --seed 179
+
+TOP_NAMES   += z64-bad-desc
+TOP_BIN_z64-bad-desc    := $(TB_SIM_Z64)
+TOP_ARGS_z64-bad-desc   := --code r889_z64.qct --rber 4e-3 --queues 4 --bad-desc 0.2 --disabled-queue 2 \
+                           --bad-queue 4 --bp 0.2 --frames 32 --seed 181
+
+TOP_NAMES   += z64-periphery
+TOP_BIN_z64-periphery   := $(TB_SIM_Z64)
+TOP_ARGS_z64-periphery  := --code r889_z64.qct --code2 t_edge_z64.qct --periphery --code-churn 8 \
+                           --bad-queue 2 --rber 4e-3 --queues 4 --latency-queues 3 --frames 32 \
+                           --seed 191
+
+TOP_NAMES   += z64c3-abort
+TOP_BIN_z64c3-abort     := $(TB_SIM_Z64C3)
+TOP_ARGS_z64c3-abort    := --code r889_z64.qct --code2 s1632_z64.qct --sense mix --rber 1.2e-2 \
+                           --iter-cap 30 --queues 5 --latency-queues 4 --aborts 40 \
+                           --abort-gap 200:1500 --bp 0.3 --bp-burst 200 --gap 0.1 --frames 80 \
+                           --seed 183
+
+# latency bound with bulk soft jobs loading and correcting
+TOP_NAMES   += z64c3-latency-soft
+TOP_BIN_z64c3-latency-soft  := $(TB_SIM_Z64C3)
+TOP_ARGS_z64c3-latency-soft := --code r889_z64.qct --queues 3 --latency-queues 2 --queue-jobs 6,8,20 \
+                               --queue-sense 3,2,0 --queue-rber 2e-2,7.5e-3,4e-3 --queue-cap 60,60,20 \
+                               --latency-gap 200:2500 --bucket-rate 128 --bucket-depth 4096 \
+                               --latency-target --perf --name soft-ci --seed 199
 
 # build z64c3
 TOP_NAMES   += z64c3-random

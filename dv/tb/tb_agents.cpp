@@ -36,6 +36,10 @@ const char* result_name(int result) {
 bool Bench::desc_eligible(int queue) const {
   if (pending_[queue].empty()) return false;
   if ((static_cast<uint32_t>(top_->desc_full_o) >> queue) & 1) return false;
+  // A descriptor for a disabled queue completes ABORTED, so descriptors wait
+  // for their queue to be enabled, except in the cases made to test that.
+  const bool early = early_desc_ && !in_reset_;
+  if (!queue_enabled_[queue] && queue != options_.disabled_queue && !early) return false;
   const Job& front = jobs_[pending_[queue].front()];
   if (desc_blocked_[queue] || table_blocked_[front.llr_tbl] || code_blocked_[front.code_slot & 1]) {
     return false;
@@ -144,6 +148,7 @@ void Bench::sample_desc() {
     err_possible_ |= ERR_DESC;
   }
   job.accepted         = true;
+  early_desc_          = false;
   job.arrived_idle     = output_ptr_[job.queue] == accepted_[job.queue].size();
   job.seq              = next_seq_[job.queue];
   next_seq_[job.queue] = (next_seq_[job.queue] + 1) & 0xFF;

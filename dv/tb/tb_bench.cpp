@@ -118,11 +118,13 @@ void Bench::reset() {
   in_reset_    = false;
   stray_sent_  = 0;
   err_expect_  = 0;
+  queue_enabled_.fill(false);
 }
 
 // Every job not yet complete is lost without a status. Firmware programs the
-// block again and submits the lost jobs anew, in their old order, while the
-// first cycle after reset already carries an APB access and a descriptor.
+// block again and submits the lost jobs anew, in their old order. The first
+// cycle after reset carries an APB access and, with stale beats asked for, a
+// stale beat and a descriptor for a queue not yet enabled (ABORTED, DESC).
 void Bench::reset_in_traffic() {
   // beats still to come from the loads cut off, sent again as stale
   strays_.clear();
@@ -195,6 +197,8 @@ void Bench::reset_in_traffic() {
   in_reset_    = false;
   stray_sent_  = 0;
   err_expect_  = 0;
+  queue_enabled_.fill(false);
+  early_desc_  = options_.stale_after_reset > 0;
   traffic_     = !(options_.reg_checks || options_.periphery);
   if (!stopped()) program();
   traffic_         = true;
@@ -727,9 +731,10 @@ void Bench::dump_outstanding() {
     int beats = (job.sense + 1) * codes_[job.code_slot].cols;
     std::printf(
         "qld_sim:   open job %d queue %d id 0x%04x: accepted %d, requested %d, sense beats %d of "
-        "%d, output beats %d\n",
+        "%d, output beats %d%s%s\n",
         job.index, job.queue, job.id, job.accepted, job.requested, job.beats_sent, beats,
-        job.out_beats);
+        job.out_beats, job.fault != FAULT_NONE ? ", sense fault" : "",
+        job.abort_cycle != 0 ? ", queue aborted" : "");
   }
 }
 

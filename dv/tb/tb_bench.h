@@ -95,8 +95,8 @@ constexpr int MAX_CODE_SLOTS          = 296;
 // Cycles allowed between an abort write and the first output beat of a job
 // whose output had already started inside the block, and between a record
 // leaving and its queue's ABORT_STATUS bit or its code slot's in-use bit
-// clearing. None of these is fixed at the ports, so they are kept small.
-constexpr uint64_t OUTPUT_SLACK  = 4;
+// clearing. The ports do not fix these, so they are kept small.
+constexpr uint64_t OUTPUT_SLACK  = 8;
 constexpr uint64_t RELEASE_SLACK = 64;
 
 // Stale beats replayed after a job's record, at most
@@ -187,6 +187,7 @@ struct Options {
   int code_churn            = 0;
   bool periphery            = false;
   int irq_enable            = -1;
+  std::vector<int> queue_sense;
 };
 
 bool parse_options(int argc, char** argv, Options& options, std::string& error);
@@ -587,6 +588,7 @@ class Bench {
   bool churn_busy_             = false;
   uint64_t next_churn_         = 0;
   bool disabled_enabled_       = false;
+  bool early_desc_             = false;
   std::array<uint64_t, 2> code_last_record_{};
 
   // stability

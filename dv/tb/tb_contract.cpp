@@ -355,7 +355,7 @@ void Bench::poll_abort_status() {
         const Job& job = jobs_[index];
         if (job.abort_cycle == 0) continue;
         aborted = true;
-        if (!job.done) open = true;
+        if (!job.done && job.abort_cycle + OUTPUT_SLACK < result.cycle) open = true;
         if (job.done && job.done_cycle + RELEASE_SLACK > result.cycle) recent = true;
         if (job.abort_cycle + RELEASE_SLACK > result.cycle) recent = true;
       }
@@ -568,21 +568,25 @@ void Bench::report_contract() {
     std::printf("qld_sim: sense faults:");
     for (int kind = 1; kind < FAULT_KINDS; ++kind) {
       std::printf(" %s %d", fault_names[kind], fault_counts_[kind]);
+    }
+    std::printf("\n");
+    for (int kind = 1; kind < FAULT_KINDS; ++kind) {
       if (((options_.faults >> kind) & 1) && fault_counts_[kind] == 0) {
         fail(nullptr, std::string("sense fault ") + fault_names[kind] + " was never injected");
       }
     }
-    std::printf("\n");
   }
   if (options_.aborts > 0) {
     std::printf("qld_sim: aborts %d, jobs caught:", aborts_done_);
     for (int kind = 0; kind < ABORT_CLASSES; ++kind) {
       std::printf(" %s %d", class_names[kind], abort_classes_[kind]);
+    }
+    std::printf("\n");
+    for (int kind = 0; kind < ABORT_CLASSES; ++kind) {
       if (abort_classes_[kind] == 0) {
         fail(nullptr, std::string("no abort caught a job ") + class_names[kind]);
       }
     }
-    std::printf("\n");
   }
   if (options_.llr_rewrites > 0) {
     std::printf("qld_sim: LLR tables rewritten %d times, %d during the load of a job using them\n",

@@ -181,6 +181,9 @@ bool parse_contract_option(const std::string& name, const std::string& value, Op
   } else if (name == "--code-churn") {
     ok                 = to_long(value, number) && number >= 1 && number <= 1000;
     options.code_churn = static_cast<int>(number);
+  } else if (name == "--queue-sense") {
+    options.queue_sense.clear();
+    ok = parse_queue_ints(value, options.queue_sense, -1, 3);
   } else if (name == "--irq-enable") {
     ok                 = to_long(value, number) && number >= 0 && number <= 0x1F;
     options.irq_enable = static_cast<int>(number);
@@ -199,7 +202,12 @@ bool check_contract_options(const Options& options, std::string& error) {
     error = "--periphery and --code-churn do not mix with --reg-checks";
   } else if (options.code_churn > 0 && options.code2.empty()) {
     error = "--code-churn needs --code2";
-  } else if (options.llr_rewrites > 0 && options.sense == qld::SENSE_HARD) {
+  } else if (!options.queue_sense.empty() &&
+             static_cast<int>(options.queue_sense.size()) != options.queues) {
+    error = "--queue-sense lists " + std::to_string(options.queue_sense.size()) +
+            " queues, --queues is " + std::to_string(options.queues);
+  } else if (options.llr_rewrites > 0 && options.sense == qld::SENSE_HARD &&
+             options.queue_sense.empty()) {
     error = "--llr-rewrite needs soft jobs";
   } else if (options.stale_after_reset > 0 && options.reset_at.empty()) {
     error = "--stale-after-reset needs --reset-at";
@@ -276,7 +284,8 @@ void print_usage() {
       "  --code-churn N          code-slot writes while in use (refused) and while idle\n"
       "  --periphery             every register field, error response, interrupt and a reset\n"
       "                          with an access on every port in its first cycle\n"
-      "  --irq-enable MASK       IRQ_ENABLE during traffic (default 0x1F)\n");
+      "  --irq-enable MASK       IRQ_ENABLE during traffic (default 0x1F)\n"
+      "  --queue-sense LIST      sense mode of each queue's jobs, 0 to 3, or -1 for a mix\n");
 }
 
 bool parse_options(int argc, char** argv, Options& options, std::string& error) {
