@@ -55,9 +55,11 @@ checked, because the specification does not define them.
    Disabled code slot, sense above 3, or queue         ABORTED, DESC, in order and with no sense request
    disabled at acceptance
    Load with a wrong plane field, two beats swapped,   ABORTED, INPUT
-   a plane end or a 16th beat without TLAST
-   Plane cut short by an early TLAST                   ABORTED, INPUT or TIMEOUT
-   Source silent before the end of the load            ABORTED, TIMEOUT
+   a plane end or a 16th beat without TLAST, or a
+   plane other than the last cut short by an early
+   TLAST
+   Last plane cut short by an early TLAST, or source   ABORTED, TIMEOUT
+   silent before the end of the load
    Queue aborted, job still in the FIFO                ABORTED, queue abort (a sense request is allowed
                                                        only within 32 cycles of the write, and its beats
                                                        are then sent in full)

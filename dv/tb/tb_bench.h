@@ -257,6 +257,7 @@ struct Job {
   bool invalid               = false;
   int bad_reason            = REASON_DESC;
   int fault                 = FAULT_NONE;
+  int fault_reason          = REASON_NONE;
   int gen                   = 0;
   int retry_of              = -1;
   uint64_t abort_cycle      = 0;

@@ -60,13 +60,7 @@ void Bench::check_outcome(Job& job, int result, int reason, int iterations, int 
   } else {
     if (job.fault != FAULT_NONE) {
       normal = false;
-      if (job.fault == FAULT_SILENCE) {
-        reasons |= 1u << REASON_TIMEOUT;
-      } else if (job.fault == FAULT_EARLY_TLAST) {
-        reasons |= (1u << REASON_INPUT) | (1u << REASON_TIMEOUT);
-      } else {
-        reasons |= 1u << REASON_INPUT;
-      }
+      reasons |= 1u << job.fault_reason;
     }
     if (job.abort_cycle != 0 && job.presented_cycle > job.abort_cycle) {
       reasons |= 1u << REASON_ABORT;
@@ -145,6 +139,8 @@ void Bench::retry_job(const Job& job) {
 // plane cut short by an early TLAST, a plane end or a 16th beat without TLAST,
 // a wrong plane field, two beats swapped, or the source falling silent. The
 // beats a silent source never sent are replayed as stale after the record.
+// A load whose last plane is cut short fails no check before its timer runs
+// out, so it ends TIMEOUT. Every other fault fails a check and ends INPUT.
 void Bench::plan_load(Load& load, Job& job) {
   load.plan.clear();
   for (int plane = 0; plane < load.planes; ++plane) {
@@ -158,14 +154,16 @@ void Bench::plan_load(Load& load, Job& job) {
   }
   if (job.fault == FAULT_NONE) return;
 
-  const int cols  = load.cols;
-  const int plane = static_cast<int>(fault_rng_.below(load.planes));
-  const size_t at = static_cast<size_t>(plane) * cols;
+  const int cols   = load.cols;
+  const int plane  = static_cast<int>(fault_rng_.below(load.planes));
+  const size_t at  = static_cast<size_t>(plane) * cols;
+  job.fault_reason = REASON_INPUT;
   switch (job.fault) {
     case FAULT_EARLY_TLAST: {
       const int beat              = static_cast<int>(fault_rng_.below(cols - 1));
       load.plan[at + beat].tlast  = 1;
       load.plan.erase(load.plan.begin() + at + beat + 1, load.plan.begin() + at + cols);
+      if (plane == load.planes - 1) job.fault_reason = REASON_TIMEOUT;
       break;
     }
     case FAULT_MISSING_TLAST:
@@ -189,6 +187,7 @@ void Bench::plan_load(Load& load, Job& job) {
       const size_t cut = fault_rng_.below(static_cast<uint32_t>(load.plan.size()));
       job.leftover.assign(load.plan.begin() + cut, load.plan.end());
       load.plan.resize(cut);
+      job.fault_reason = REASON_TIMEOUT;
       break;
     }
     default:
