@@ -119,6 +119,11 @@ void Bench::reset() {
   stray_sent_  = 0;
   err_expect_  = 0;
   queue_enabled_.fill(false);
+
+  // a stray beat held across the reset is dropped with it
+  if (beat_held_ && seg_stray_) strays_.pop_front();
+  beat_held_ = false;
+  seg_stray_ = false;
 }
 
 // Every job not yet complete is lost without a status. Firmware programs the

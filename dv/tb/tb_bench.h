@@ -587,6 +587,7 @@ class Bench {
   int churn_refused_           = 0;
   int churn_rewritten_         = 0;
   bool churn_busy_             = false;
+  int churn_drain_             = -1;
   uint64_t next_churn_         = 0;
   bool disabled_enabled_       = false;
   bool early_desc_             = false;

@@ -465,68 +465,81 @@ bool Bench::code_surely_idle(int slot) const {
   return code_last_record_[slot] + RELEASE_SLACK < cycle_;
 }
 
+// Turns alternate between writes refused while a job of the slot loads and a
+// rewrite of the slot once its jobs have drained, with its descriptors held
+// back meanwhile so that it does drain.
 void Bench::churn_step() {
-  if (options_.code_churn == 0 || churn_busy_ || cycle_ < next_churn_) return;
-  if (churn_done_ >= options_.code_churn) return;
-  const int slot      = static_cast<int>(fault_rng_.below(static_cast<uint32_t>(codes_.size())));
-  const uint32_t regs = CODE_REG_STRIDE * static_cast<uint32_t>(slot);
+  if (options_.code_churn == 0 || churn_busy_) return;
   const uint32_t ctrl = 1u | (options_.full_out ? 2u : 0u);
 
-  // refused while in use, nothing changes
-  if (code_surely_busy(slot, cycle_)) {
-    churn_busy_ = true;
-    ++churn_done_;
-    const uint32_t base = REG_CODE_TABLE + CODE_TABLE_STRIDE * static_cast<uint32_t>(slot);
-    const uint32_t writes[][2] = {{REG_CODE_CTRL + regs, 0},
-                                  {REG_CODE_CTRL + regs, ctrl & ~1u},
-                                  {REG_CODE_ARITH + regs, 0},
-                                  {REG_CODE_SLOTS + regs, 1},
-                                  {REG_CODE_GEOM + regs, 0x00010204},
-                                  {base + 4 * 4, 0}};
-    for (const auto& write : writes) {
-      BackgroundAccess access;
-      access.write = true;
-      access.addr  = write[0];
-      access.data  = write[1];
-      access.done  = [this, write](const ApbResult& result) {
-        if (!result.error) {
-          char text[96];
-          std::snprintf(text, sizeof text, "write of 0x%08x to 0x%04x of a code slot in use "
-                        "got no PSLVERR", write[1], write[0]);
-          fail(nullptr, text);
-        }
-      };
-      background_.push_back(std::move(access));
-    }
-    BackgroundAccess read;
-    read.addr = REG_CODE_CTRL + regs;
-    read.done = [this, ctrl, slot](const ApbResult& result) {
-      const uint32_t want = ctrl | CODE_IN_USE;
-      if (result.error || result.rdata != want) {
-        char text[96];
-        std::snprintf(text, sizeof text, "CODE_CTRL of code slot %d in use reads 0x%08x, "
-                      "expected 0x%08x", slot, result.rdata, want);
-        fail(nullptr, text);
-      }
-      ++churn_refused_;
-      churn_busy_ = false;
-      next_churn_ = cycle_ + 200 + fault_rng_.below(800);
-    };
-    background_.push_back(std::move(read));
+  if (churn_drain_ >= 0) {
+    const int slot      = churn_drain_;
+    const uint32_t regs = CODE_REG_STRIDE * static_cast<uint32_t>(slot);
+    if (!code_surely_idle(slot) || background_busy_ || !background_.empty()) return;
+    expect_reg(REG_CODE_CTRL + regs, ctrl, "CODE_CTRL of an idle code slot");
+    write_reg(REG_CODE_CTRL + regs, 0);
+    expect_reg(REG_CODE_CTRL + regs, 0, "CODE_CTRL after disabling");
+    program_code(slot);
+    code_blocked_[slot] = false;
+    churn_drain_        = -1;
+    ++churn_rewritten_;
+    next_churn_ = cycle_ + 200 + fault_rng_.below(800);
     return;
   }
+  if (churn_done_ >= options_.code_churn || cycle_ < next_churn_) return;
+  const int slot = static_cast<int>(fault_rng_.below(static_cast<uint32_t>(codes_.size())));
+  if (churn_done_ % 2 == 1) {
+    ++churn_done_;
+    churn_drain_        = slot;
+    code_blocked_[slot] = true;
+    return;
+  }
+  if (!code_surely_busy(slot, cycle_)) return;
 
-  // disabled and rewritten while idle, with its descriptors held back
-  if (!code_surely_idle(slot) || background_busy_ || !background_.empty()) return;
+  // refused while in use, nothing changes
+  const uint32_t regs = CODE_REG_STRIDE * static_cast<uint32_t>(slot);
+  const uint32_t base = REG_CODE_TABLE + CODE_TABLE_STRIDE * static_cast<uint32_t>(slot);
+  churn_busy_ = true;
   ++churn_done_;
-  code_blocked_[slot] = true;
-  expect_reg(REG_CODE_CTRL + regs, ctrl, "CODE_CTRL of an idle code slot");
-  write_reg(REG_CODE_CTRL + regs, 0);
-  expect_reg(REG_CODE_CTRL + regs, 0, "CODE_CTRL after disabling");
-  program_code(slot);
-  code_blocked_[slot] = false;
-  ++churn_rewritten_;
-  next_churn_ = cycle_ + 200 + fault_rng_.below(800);
+  const uint32_t writes[][2] = {{REG_CODE_CTRL + regs, 0},
+                                {REG_CODE_CTRL + regs, ctrl & ~1u},
+                                {REG_CODE_ARITH + regs, 0},
+                                {REG_CODE_SLOTS + regs, 1},
+                                {REG_CODE_GEOM + regs, 0x00010204},
+                                {base + 4 * 4, 0}};
+  for (const auto& write : writes) {
+    const uint32_t addr = write[0];
+    const uint32_t data = write[1];
+    BackgroundAccess access;
+    access.write = true;
+    access.addr  = addr;
+    access.data  = data;
+    access.done  = [this, addr, data](const ApbResult& result) {
+      if (!result.error) {
+        char text[96];
+        std::snprintf(text, sizeof text,
+                      "write of 0x%08x to 0x%04x of a code slot in use got no PSLVERR", data, addr);
+        fail(nullptr, text);
+      }
+    };
+    background_.push_back(std::move(access));
+  }
+  BackgroundAccess read;
+  read.addr = REG_CODE_CTRL + regs;
+  read.done = [this, ctrl, slot](const ApbResult& result) {
+    const uint32_t want = ctrl | CODE_IN_USE;
+    if (result.error || result.rdata != want) {
+      char text[96];
+      std::snprintf(text, sizeof text,
+                    "CODE_CTRL of code slot %d in use reads 0x%08x, expected 0x%08x", slot,
+                    result.rdata, want);
+      fail(nullptr, text);
+    }
+    ++churn_refused_;
+    churn_busy_ = false;
+    next_churn_ = cycle_ + 200 + fault_rng_.below(800);
+  };
+  background_.push_back(std::move(read));
 }
 
 // -----------------------------------------------------------------------------
@@ -554,8 +567,8 @@ void Bench::final_error_checks() {
   if (top_->irq_o) fail(nullptr, "irq_o high after ERR_STATUS was cleared");
   err_expect_ = 0;
 
-  std::printf("qld_sim: errors seen: stray beats %llu, bad-queue descriptors %d, retries %d, "
-              "ERR_STATUS bits 0x%02x before the clear\n",
+  std::printf("qld_sim: errors made: stray beats %llu, bad-queue descriptors %d, retries %d, "
+              "error kinds possible 0x%02x\n",
               static_cast<unsigned long long>(stray_sent_), phantoms_sent_, retries_,
               err_possible_ & ERR_ALL);
 }
