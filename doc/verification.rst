@@ -16,7 +16,9 @@ in the testbench.
 Every run is self-checking, uses fixed seeds, starts from random initial state
 (Verilator --x-assign unique --x-initial unique with +verilator+rand+reset+2) and
 runs with the concurrent assertions of every module enabled. A run that hangs is
-stopped by the harness's cycle watchdog and fails.
+stopped by the harness's cycle watchdog and fails. The descriptor source presents
+a descriptor only once its queue is enabled, because a descriptor accepted into a
+disabled queue completes ABORTED, and only where desc_full_o shows room.
 
 2. Checks
 =========

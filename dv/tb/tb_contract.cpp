@@ -1,5 +1,5 @@
 // =============================================================================
-// tb_contract.cpp : sense faults, aborts, bad descriptors and periphery
+// tb_contract.cpp : sense faults, queue aborts, table rewrites, error checks
 // =============================================================================
 
 #include <algorithm>
@@ -322,6 +322,7 @@ void Bench::abort_step() {
   access.done  = [this, queue](const ApbResult& result) {
     if (result.error) fail(nullptr, "ABORT write got PSLVERR for queue " + std::to_string(queue));
     mark_abort(queue, result.cycle);
+    last_abort_[queue] = result.cycle;
     unblock_at_[queue] = result.cycle + OUTPUT_SLACK;
     abort_busy_        = false;
     next_abort_        = result.cycle + options_.abort_gap_min +
@@ -347,13 +348,11 @@ void Bench::poll_abort_status() {
       return;
     }
     for (int q = 0; q < build_.num_queues; ++q) {
-      bool open          = false;
-      bool recent        = false;
-      bool aborted       = false;
+      bool open   = false;
+      bool recent = last_abort_[q] != 0 && last_abort_[q] + RELEASE_SLACK > result.cycle;
       for (int index : accepted_[q]) {
         const Job& job = jobs_[index];
         if (job.abort_cycle == 0) continue;
-        aborted = true;
         if (!job.done && job.abort_cycle + OUTPUT_SLACK < result.cycle) open = true;
         if (job.done && job.done_cycle + RELEASE_SLACK > result.cycle) recent = true;
         if (job.abort_cycle + RELEASE_SLACK > result.cycle) recent = true;
@@ -363,7 +362,7 @@ void Bench::poll_abort_status() {
         fail(nullptr, "ABORT_STATUS bit " + std::to_string(q) +
                           " clear while a job accepted before its abort is open");
       }
-      if (bit && !open && !recent && !(abort_busy_ && aborted)) {
+      if (bit && !open && !recent) {
         fail(nullptr, "ABORT_STATUS bit " + std::to_string(q) + " set with no aborted job open");
       }
     }
