@@ -226,7 +226,7 @@ void Bench::full_queue_step() {
           others_left = others_left || (other != q && !pending_[other].empty());
         if ((full_others_ < FULL_OTHERS && others_left) || desc_job_ >= 0) break;
       }
-      std::printf("qld_sim: cycle %llu: %d descriptors of other queues taken, requests flow again\n",
+      std::printf("qld_sim: cycle %llu: %d descriptors of other queues taken, requests flow\n",
                   static_cast<unsigned long long>(cycle_), full_others_);
       full_phase_ = FullPhase::RESUME;
       desc_job_   = pending_[q].front();
@@ -584,9 +584,10 @@ void Bench::sample_sink() {
   }
 
   // data beat, allowed only where the outcome may be the model's
+  const bool started   = job.presented_cycle <= job.abort_cycle + OUTPUT_SLACK;
   const bool want_data = !job.bad && job.fault == FAULT_NONE &&
                          job.expect.result == qld::RES_CORRECTED &&
-                         (job.abort_cycle == 0 || job.presented_cycle <= job.abort_cycle + OUTPUT_SLACK);
+                         (job.abort_cycle == 0 || started);
   const int cols       = out_cols(job);
   const int column     = job.out_beats++;
   if (!want_data) {

@@ -799,7 +799,8 @@ int Bench::report() {
       "qld_sim: frames %d corrected %d uncorrectable %d stalled %d aborted %d mismatches %d "
       "incomplete %d errors %d cycles %llu (%.1f s, %.0f cycles/s)\n",
       static_cast<int>(jobs_.size()), results[0], results[1], results[2], results[3], mismatches,
-      static_cast<int>(jobs_.size()) - completed_, global_errors_, static_cast<unsigned long long>(cycle_),
+      static_cast<int>(jobs_.size()) - completed_, global_errors_,
+      static_cast<unsigned long long>(cycle_),
       seconds, seconds > 0.0 ? cycle_ / seconds : 0.0);
   if (global_errors_ > 0) {
     std::printf("qld_sim: FAIL with %d errors outside job checks\n", global_errors_);

@@ -551,7 +551,9 @@ void Bench::final_error_checks() {
   expect_reg(REG_ABORT_STATUS, 0, "ABORT_STATUS after the run");
   for (size_t k = 0; k < codes_.size(); ++k) {
     const uint32_t ctrl = read_reg(REG_CODE_CTRL + CODE_REG_STRIDE * static_cast<uint32_t>(k));
-    if (ctrl & CODE_IN_USE) fail(nullptr, "code slot " + std::to_string(k) + " in use after the run");
+    if (ctrl & CODE_IN_USE) {
+      fail(nullptr, "code slot " + std::to_string(k) + " in use after the run");
+    }
   }
   const bool irq = (err_expect_ & irq_enable_) != 0;
   if ((top_->irq_o != 0) != irq) {
@@ -605,7 +607,7 @@ void Bench::report_contract() {
     if (rewrites_mid_load_ == 0) fail(nullptr, "no LLR table write landed during a soft load");
   }
   if (options_.code_churn > 0) {
-    std::printf("qld_sim: code slots refused while in use %d times, rewritten while idle %d times\n",
+    std::printf("qld_sim: code slot writes refused while in use %d times, rewritten idle %d times\n",
                 churn_refused_, churn_rewritten_);
     if (churn_refused_ == 0 || churn_rewritten_ == 0) {
       fail(nullptr, "code-slot writes were not tried both in use and idle");

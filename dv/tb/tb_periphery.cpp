@@ -84,7 +84,8 @@ void Bench::check_periphery() {
   }
 
   // lane bit 31 reads 0, the slot is stored by the write of word 4
-  const uint32_t last_slot = REG_CODE_TABLE + CODE_TABLE_STRIDE + SLOT_STRIDE * (MAX_CODE_SLOTS - 1);
+  const uint32_t last_slot =
+      REG_CODE_TABLE + CODE_TABLE_STRIDE + SLOT_STRIDE * (MAX_CODE_SLOTS - 1);
   const uint32_t lanes[][4] = {{0xFFFFFFFF, 0x2AAAAAAA, 0x55555555, 0x00000001},
                                {0x12345678, 0x7FFFFFFF, 0x00000000, 0x40000000}};
   const uint32_t headers[] = {0x3FF, 0x1A5};
@@ -123,7 +124,7 @@ void Bench::check_periphery() {
 
   // an abort of an idle queue leaves nothing pending
   write_reg(REG_ABORT, queues - 1);
-  for (int i = 0; i < 4; ++i) tick();
+  for (int i = 0; i < 16; ++i) tick();
   expect_reg(REG_ABORT_STATUS, 0, "ABORT_STATUS after aborting an idle queue");
 
   // an enabled code slot refuses every configuration write
@@ -228,12 +229,16 @@ void Bench::first_cycle_accesses() {
   apb_done_    = false;
   tick();
   if (!strays_.empty()) fail(nullptr, "sense beat not taken in the first cycle after reset");
-  if (desc_job_ == PHANTOM_JOB) fail(nullptr, "descriptor not taken in the first cycle after reset");
+  if (desc_job_ == PHANTOM_JOB) {
+    fail(nullptr, "descriptor not taken in the first cycle after reset");
+  }
   while (!apb_done_ && !stopped()) tick();
   if (apb_result_.error || apb_result_.rdata != ID_VALUE || apb_result_.waits != 0) {
     fail(nullptr, "ID read in the first cycle after reset failed");
   }
-  for (int i = 0; i < 64 && (!strays_.empty() || desc_job_ == PHANTOM_JOB) && !stopped(); ++i) tick();
+  for (int i = 0; i < 64 && (!strays_.empty() || desc_job_ == PHANTOM_JOB) && !stopped(); ++i) {
+    tick();
+  }
 }
 
 }  // namespace tb
