@@ -145,6 +145,7 @@ void Bench::make_jobs() {
   // room for retries, so references to jobs stay valid
   jobs_.reserve(2 * static_cast<size_t>(options_.frames) + 16);
   jobs_.resize(options_.frames);
+  size_t faults_drawn = 0;
   for (int i = 0; i < options_.frames; ++i) {
     Job& job      = jobs_[i];
     job.index     = i;
@@ -184,13 +185,14 @@ void Bench::make_jobs() {
     job.frame = channel(code, job.codeword, job.sense, job.rber, rng);
     expect_job(job);
 
-    // sense faults draw from their own stream, so other runs keep their jobs
+    // Sense faults draw from their own stream, so other runs keep their jobs.
+    // Kinds take turns, so a short run still has every kind.
     if (options_.faults != 0 && fault_rng_.uniform() < options_.fault_rate) {
       std::vector<int> kinds;
       for (int kind = 1; kind < FAULT_KINDS; ++kind) {
         if ((options_.faults >> kind) & 1) kinds.push_back(kind);
       }
-      job.fault = kinds[fault_rng_.below(static_cast<uint32_t>(kinds.size()))];
+      job.fault = kinds[faults_drawn++ % kinds.size()];
     }
   }
   if (options_.bad_queue > 0) phantom_left_ = options_.bad_queue;
