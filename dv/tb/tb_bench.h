@@ -565,7 +565,6 @@ class Bench {
   std::array<bool, MAX_QUEUES> queue_enabled_{};
   std::array<bool, MAX_QUEUES> desc_blocked_{};
   std::array<uint64_t, MAX_QUEUES> unblock_at_{};
-  std::array<uint64_t, MAX_QUEUES> last_abort_{};
   std::array<bool, LLR_TABLES> table_blocked_{};
   std::array<bool, 2> code_blocked_{};
   int phantom_left_            = 0;

@@ -322,7 +322,6 @@ void Bench::abort_step() {
   access.done  = [this, queue](const ApbResult& result) {
     if (result.error) fail(nullptr, "ABORT write got PSLVERR for queue " + std::to_string(queue));
     mark_abort(queue, result.cycle);
-    last_abort_[queue] = result.cycle;
     unblock_at_[queue] = result.cycle + OUTPUT_SLACK;
     abort_busy_        = false;
     next_abort_        = result.cycle + options_.abort_gap_min +
@@ -335,8 +334,9 @@ void Bench::abort_step() {
   background_.push_back(std::move(access));
 }
 
-// A queue's bit must be set while a job accepted before its abort has not
-// sent its record, and clear soon after the last of them has.
+// A read returns the value of its decode cycle, the one before pready_o. A
+// queue's bit is set there while a job accepted before one of its aborts, in
+// an earlier cycle, has a status beat still to transfer before that cycle.
 void Bench::poll_abort_status() {
   if (cycle_ < next_abort_poll_) return;
   next_abort_poll_ = cycle_ + 50 + fault_rng_.below(100);
@@ -347,23 +347,22 @@ void Bench::poll_abort_status() {
       fail(nullptr, "ABORT_STATUS read got PSLVERR");
       return;
     }
+    const uint64_t decode = result.cycle - 1;
     for (int q = 0; q < build_.num_queues; ++q) {
-      bool open   = false;
-      bool recent = last_abort_[q] != 0 && last_abort_[q] + RELEASE_SLACK > result.cycle;
+      bool open = false;
       for (int index : accepted_[q]) {
         const Job& job = jobs_[index];
-        if (job.abort_cycle == 0) continue;
-        if (!job.done && job.abort_cycle + OUTPUT_SLACK < result.cycle) open = true;
-        if (job.done && job.done_cycle + RELEASE_SLACK > result.cycle) recent = true;
-        if (job.abort_cycle + RELEASE_SLACK > result.cycle) recent = true;
+        if (job.abort_cycle != 0 && job.abort_cycle < decode &&
+            (!job.done || job.done_cycle >= decode)) {
+          open = true;
+        }
       }
       const bool bit = (result.rdata >> q) & 1;
-      if (open && !bit) {
-        fail(nullptr, "ABORT_STATUS bit " + std::to_string(q) +
-                          " clear while a job accepted before its abort is open");
-      }
-      if (bit && !open && !recent) {
-        fail(nullptr, "ABORT_STATUS bit " + std::to_string(q) + " set with no aborted job open");
+      if (bit != open) {
+        char text[120];
+        std::snprintf(text, sizeof text, "ABORT_STATUS bit %d reads %d in cycle %llu, expected %d",
+                      q, bit, static_cast<unsigned long long>(decode), open);
+        fail(nullptr, text);
       }
     }
   };

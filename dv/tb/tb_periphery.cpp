@@ -76,6 +76,27 @@ void Bench::check_periphery() {
     }
   }
 
+  // bits outside the fields read as 0
+  const struct {
+    uint32_t addr;
+    uint32_t value;
+    const char* name;
+  } widths[] = {{REG_QUANTUM, 0xFFFF, "QUANTUM"},
+                {REG_BUCKET_RATE, 0xFFFF, "BUCKET_RATE"},
+                {REG_STALL_PASSES, 0xFF, "STALL_PASSES"},
+                {REG_LOAD_TIMEOUT, 0xFFFFF, "LOAD_TIMEOUT"},
+                {REG_IRQ_ENABLE, ERR_ALL, "IRQ_ENABLE"},
+                {REG_QUEUE_CFG, 0xFF03, "QUEUE_CFG"},
+                {REG_CODE_GEOM + code1, 0x00FFFF1F, "CODE_GEOM"},
+                {REG_CODE_ARITH + code1, arith_mask, "CODE_ARITH"},
+                {REG_CODE_CTRL + code1, 0x3, "CODE_CTRL"}};
+  for (const auto& reg : widths) {
+    write_reg(reg.addr, 0xFFFFFFFF);
+    expect_reg(reg.addr, reg.value, reg.name);
+    write_reg(reg.addr, reg.addr == REG_QUEUE_CFG ? QUEUE_CFG_RESET : 0);
+  }
+  write_reg(REG_QUANTUM, 64);
+
   // a depth write fills the bucket
   for (uint32_t depth : {0xFFFFu, 0x0123u, 0u}) {
     write_reg(REG_BUCKET_DEPTH, depth);
@@ -124,7 +145,6 @@ void Bench::check_periphery() {
 
   // an abort of an idle queue leaves nothing pending
   write_reg(REG_ABORT, queues - 1);
-  for (int i = 0; i < 16; ++i) tick();
   expect_reg(REG_ABORT_STATUS, 0, "ABORT_STATUS after aborting an idle queue");
 
   // an enabled code slot refuses every configuration write
@@ -139,13 +159,28 @@ void Bench::check_periphery() {
   write_reg(REG_CODE_CTRL + code1, 0);
   expect_reg(REG_CODE_CTRL + code1, 0, "CODE_CTRL after disabling an idle slot");
 
-  // unmapped addresses
-  for (uint32_t addr : {0x001Cu, 0x0038u, 0x0048u, 0x0310u + CODE_REG_STRIDE,
+  // unmapped and misaligned addresses read 0 with PSLVERR
+  for (uint32_t addr : {0x001Cu, 0x0038u, 0x0048u, 0x0001u, 0x0022u, 0x0310u + CODE_REG_STRIDE,
                         REG_CODE_TABLE + SLOT_STRIDE * MAX_CODE_SLOTS,
+                        REG_CODE_TABLE + SLOT_STRIDE * 3 + 4 * 5,
                         REG_CODE_TABLE + 2 * CODE_TABLE_STRIDE}) {
-    read_reg(addr, true);
+    const ApbResult result = apb(false, addr, 0);
+    if (!result.error || result.rdata != 0) {
+      char text[96];
+      std::snprintf(text, sizeof text, "read of 0x%04x: pslverr %d, data 0x%08x, expected 1 and 0",
+                    addr, result.error, result.rdata);
+      fail(nullptr, text);
+    }
   }
   write_reg(0x0038, 1, true);
+  write_reg(0x0026, 1, true);
+
+  // read-only registers refuse writes
+  for (uint32_t addr : {REG_ID, REG_BUILD, REG_CTX_BUSY, REG_STRAY_COUNT, REG_BUCKET_LEVEL,
+                        REG_ABORT_STATUS, REG_QUEUE_LEVEL, REG_PERF_CYCLES, REG_PERF_CHARGED,
+                        REG_QUEUE_DEFICIT}) {
+    refuse(addr, 0x00000001, 0xF, "read-only register after a write");
+  }
 
   // interrupts, from a stray beat and a descriptor for a missing queue
   auto settle = [this](const char* what, bool high) {
