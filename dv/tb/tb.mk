@@ -196,8 +196,8 @@ TOP_ARGS_z64-bad-desc   := --code r889_z64.qct --rber 4e-3 --queues 4 --bad-desc
 
 TOP_NAMES   += z64-periphery
 TOP_BIN_z64-periphery   := $(TB_SIM_Z64)
-TOP_ARGS_z64-periphery  := --code r889_z64.qct --code2 t_edge_z64.qct --periphery --code-churn 8 \
-                           --bad-queue 2 --rber 4e-3 --queues 4 --latency-queues 3 --frames 32 \
+TOP_ARGS_z64-periphery  := --code r889_z64.qct --code2 t_edge_z64.qct --periphery --code-churn 4 \
+                           --bad-queue 2 --rber 4e-3 --queues 4 --latency-queues 3 --frames 64 \
                            --seed 191
 
 TOP_NAMES   += z64c3-abort

@@ -37,9 +37,9 @@ bool Bench::desc_eligible(int queue) const {
   if (pending_[queue].empty()) return false;
   if ((static_cast<uint32_t>(top_->desc_full_o) >> queue) & 1) return false;
   // A descriptor for a disabled queue completes ABORTED, so descriptors wait
-  // for their queue to be enabled, except in the cases made to test that.
-  const bool early = early_desc_ && !in_reset_;
-  if (!queue_enabled_[queue] && queue != options_.disabled_queue && !early) return false;
+  // for their queue to be enabled. Those of the disabled queue wait for the
+  // code tables, because a waiting descriptor keeps its code slot in use.
+  if (!queue_enabled_[queue] && !(queue == options_.disabled_queue && configured_)) return false;
   const Job& front = jobs_[pending_[queue].front()];
   if (desc_blocked_[queue] || table_blocked_[front.llr_tbl] || code_blocked_[front.code_slot & 1]) {
     return false;
@@ -74,7 +74,10 @@ void Bench::drive_desc() {
     return;
   }
 
-  if (desc_job_ == NO_JOB && phantom_left_ > 0 && fault_rng_.below(256) == 0) present_phantom();
+  if (desc_job_ == NO_JOB && phantom_left_ > 0 && fault_rng_.below(256) == 0) {
+    present_phantom();
+    phantom_counted_ = true;
+  }
   if (desc_job_ == NO_JOB && !(options_.gap > 0.0 && timing_rng_.uniform() < options_.gap)) {
     int eligible[MAX_QUEUES];
     int count = 0;
@@ -120,8 +123,11 @@ void Bench::sample_desc() {
       fail(nullptr, "desc_ready_o low for a descriptor naming a queue at or above NUM_QUEUES");
       return;
     }
-    --phantom_left_;
-    ++phantoms_sent_;
+    if (phantom_counted_) {
+      --phantom_left_;
+      ++phantoms_sent_;
+    }
+    phantom_counted_ = false;
     err_expect_ |= ERR_QUEUE;
     err_possible_ |= ERR_QUEUE;
     desc_job_     = NO_JOB;
@@ -148,7 +154,6 @@ void Bench::sample_desc() {
     err_possible_ |= ERR_DESC;
   }
   job.accepted         = true;
-  early_desc_          = false;
   job.arrived_idle     = output_ptr_[job.queue] == accepted_[job.queue].size();
   job.seq              = next_seq_[job.queue];
   next_seq_[job.queue] = (next_seq_[job.queue] + 1) & 0xFF;

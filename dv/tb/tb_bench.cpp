@@ -119,6 +119,7 @@ void Bench::reset() {
   stray_sent_  = 0;
   err_expect_  = 0;
   queue_enabled_.fill(false);
+  configured_  = false;
 
   // a stray beat held across the reset is dropped with it
   if (beat_held_ && seg_stray_) strays_.pop_front();
@@ -129,7 +130,8 @@ void Bench::reset() {
 // Every job not yet complete is lost without a status. Firmware programs the
 // block again and submits the lost jobs anew, in their old order. The first
 // cycle after reset carries an APB access and, with stale beats asked for, a
-// stale beat and a descriptor for a queue not yet enabled (ABORTED, DESC).
+// stale beat and a descriptor for a queue at or above NUM_QUEUES, which is
+// dropped and so keeps no code slot in use.
 void Bench::reset_in_traffic() {
   // beats still to come from the loads cut off, sent again as stale
   strays_.clear();
@@ -176,7 +178,8 @@ void Bench::reset_in_traffic() {
     outstanding_[q] = 0;
     release_[q]     = 0;
   }
-  desc_job_ = -1;
+  desc_job_        = -1;
+  phantom_counted_ = false;
   ctx_job_.fill(-1);
   loads_.clear();
   last_gen_.fill(0);
@@ -203,7 +206,8 @@ void Bench::reset_in_traffic() {
   stray_sent_  = 0;
   err_expect_  = 0;
   queue_enabled_.fill(false);
-  early_desc_  = options_.stale_after_reset > 0;
+  configured_  = false;
+  if (options_.stale_after_reset > 0) present_phantom();
   traffic_     = !(options_.reg_checks || options_.periphery);
   if (!stopped()) program();
   traffic_         = true;
@@ -496,6 +500,7 @@ bool Bench::program() {
   }
 
   if (options_.reg_checks) check_registers_after_program();
+  configured_ = true;
   return !stopped();
 }
 

@@ -569,6 +569,7 @@ class Bench {
   std::array<bool, 2> code_blocked_{};
   int phantom_left_            = 0;
   uint64_t phantom_desc_       = 0;
+  bool phantom_counted_        = false;
   int phantoms_sent_           = 0;
   uint64_t next_abort_         = 0;
   int aborts_done_             = 0;
@@ -590,7 +591,7 @@ class Bench {
   int churn_drain_             = -1;
   uint64_t next_churn_         = 0;
   bool disabled_enabled_       = false;
-  bool early_desc_             = false;
+  bool configured_             = false;
   std::array<uint64_t, 2> code_last_record_{};
 
   // stability
