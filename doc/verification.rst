@@ -146,15 +146,16 @@ dv/builds.mk. Table 4 lists them.
    top-z64-sense-faults  z64        Every sense fault of Table 2 on 30% of the loads under
                                     traffic, LOAD_TIMEOUT 2000, stale beats after records,
                                     aborted jobs retried with the same job ID
-   top-z64-reset-stale   z64        Resets in mid-traffic with a stale beat, a descriptor and an
-                                    APB access in the first cycle after, lost jobs resubmitted
-                                    with their job IDs
+   top-z64-reset-stale   z64        Resets in mid-traffic with stale beats, a descriptor for a
+                                    missing queue and an APB access in the first cycle after,
+                                    lost jobs resubmitted with their job IDs
    top-z64-abort         z64        40 queue aborts aimed in turn at jobs queued, loading,
                                     decoding, held by back-pressure and sending output
    top-z64c3-abort       z64c3      The same with two bulk contexts, so aborts meet staged and
                                     draining contexts, and two codes
-   top-z64-bad-desc      z64        Bad descriptors, a disabled queue and descriptors for queues
-                                    at or above NUM_QUEUES under traffic
+   top-z64-bad-desc      z64        Bad descriptors, a queue disabled for the first half of the
+                                    run and descriptors for queues at or above NUM_QUEUES under
+                                    traffic
    top-z64-periphery     z64        Every register field, every PSLVERR case, interrupts, reset
                                     alone with an access on every port in its first cycle, code
                                     slots refused while in use and rewritten while idle
