@@ -182,9 +182,10 @@ void Bench::check_periphery() {
     refuse(addr, 0x00000001, 0xF, "read-only register after a write");
   }
 
-  // interrupts, from a stray beat and a descriptor for a missing queue
+  // Interrupts, from a stray beat and a descriptor for a missing queue. irq_o
+  // is checked in the cycle after each write completes, when it must already
+  // follow the new register values.
   auto settle = [this](const char* what, bool high) {
-    for (int i = 0; i < 2; ++i) tick();
     if ((top_->irq_o != 0) != high) {
       fail(nullptr, std::string("irq_o ") + (high ? "low " : "high ") + what);
     }
