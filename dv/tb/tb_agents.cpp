@@ -707,6 +707,9 @@ void Bench::finish_job(Job& job, const std::vector<uint32_t>& record) {
       stray.beat.plane        = static_cast<int>(fault_rng_.below(planes));
       stray.beat.plane_field  = stray.beat.plane;
       stray.beat.beat         = static_cast<int>(fault_rng_.below(cols));
+      if (build_.num_ctx < 8 && fault_rng_.below(4) == 0) {
+        stray.ctx = build_.num_ctx + static_cast<int>(fault_rng_.below(8 - build_.num_ctx));
+      }
       strays_.push_back(stray);
     }
   }
