@@ -124,6 +124,15 @@ then sends one sense request, loads the planes, decodes and, once the output
 of the job has been sent, becomes free again. Queues are independent, so jobs
 of different queues complete in any order.
 
+HARD and soft jobs (SOFT1 to SOFT3) are admitted alike, and the sense request
+asks for sense + 1 planes. Only a latency-class HARD job may start decoding
+before its load ends (section 8.3).
+
+A job that cannot be decoded still takes its place in its queue and ends with
+one status record, as section 9 gives. Every accepted descriptor of a queue
+below NUM_QUEUES gets exactly one status record, and the records of one queue
+leave in sequence order whatever their results.
+
 4. Sense Requests and Sense Beats
 =================================
 
@@ -219,7 +228,8 @@ Table 6.
 -----------------
 
 The status beat carries the record of Table 7 in m_axis_tdata_o[72:0], with
-zeros above.
+zeros above. An ABORTED record carries 0 in iterations, flips and syn_weight,
+because the job has no final pass.
 
 .. table:: Table 7. Status record (status_t)
 
@@ -245,8 +255,16 @@ zeros above.
 A code has R block rows, C block columns and circulants of size Z. Circulant
 (r, c) with shift s connects check i of block row r to codeword bit
 c x Z + ((i + s) mod Z). The first C - R block columns hold the data. The
-limits of a code slot are 20 block rows (and at most MAX_ROWS), 160 block
-columns, 704 circulants and a row weight of 64.
+weight of a block row or block column is the number of its circulants.
+
+A code slot holds any code of at most 20 block rows (and at most MAX_ROWS),
+at least R and at most 160 block columns, and at most 704 circulants. A block
+row holds at most one circulant in each block column, so its weight never
+exceeds the limit of 160 edges. The code table of section 7.2 stores every such
+code in at most 296 issue slots, with at most 176 circulants in each lane and
+88 entries in each sign bank, provided that every block column holds a
+circulant. A column without circulants still takes an issue slot, so a code
+with empty columns can need more than 296 slots, and it is then refused.
 
 6.2 Arithmetic
 --------------
@@ -428,49 +446,75 @@ already makes its code slot in use.
 ---------------
 
 A code table is a list of issue slots that firmware compiles from the code and
-writes while the code slot is disabled and not in use. Words 0 to 3 of a slot
-are the lane entries of lanes 0 to 3 in the layout of Table 13. Word 4 is the
-slot header, which holds the block column in bits 7:0, col_first in bit 8 (first
-slot of its column) and col_last in bit 9 (last slot of its column). A one-slot
-column sets both. Writes of words 0 to 3 go to one staging register shared by
-every slot address, and a write of word 4 stores the staged lanes and the header
-together as slot s of code slot k. Reads return the stored slot.
+writes while the code slot is disabled and not in use. Each slot takes five
+words in the CODE_TABLE window of its code slot. Words 0 to 3 are the lane
+entries of lanes 0 to 3 (lane_entry_t), and word 4 is the slot header. Writes of
+words 0 to 3 go to one staging register shared by every slot address, and a
+write of word 4 stores the staged lanes and the header together as slot s of
+code slot k. Reads return the stored slot. The fields are given in Table 13.
 
-.. table:: Table 13. Lane entry (lane_entry_t)
+.. table:: Table 13. Code-table slot words
 
-   =========  ======  ===================================================
-   Field      Bits    Meaning
-   =========  ======  ===================================================
-   row        4:0     Block row
-   shift      12:5    Circulant shift
-   pos        20:13   Position of the edge in its row (0 to 159)
-   saddr      28:21   Sign address
-   row_last   29      Last edge of the row
-   valid      30      Lane carries a circulant
-   =========  ======  ===================================================
+   ======  =========  ======  ==============================================
+   Word    Field      Bits    Meaning
+   ======  =========  ======  ==============================================
+   0 to 3  row        4:0     Block row
+   0 to 3  shift      12:5    Circulant shift
+   0 to 3  pos        20:13   Position of the edge in its block row
+   0 to 3  saddr      28:21   Sign address
+   0 to 3  row_last   29      Last edge of the block row
+   0 to 3  valid      30      Lane carries a circulant
+   0 to 3  (none)     31      Ignored on write, reads 0
+   4       col        7:0     Block column
+   4       col_first  8       First slot of its column
+   4       col_last   9       Last slot of its column
+   4       (none)     31:10   Ignored on write, read 0
+   ======  =========  ======  ==============================================
 
-Bit 31 of a lane entry is ignored on write and reads as 0. Firmware compiles a
-code as follows.
+Firmware compiles a code as follows. A lane entry with valid clear is written
+as 0.
 
-1. Slots follow the block columns in order. A column with w circulants takes
-   ceil(w / 4) consecutive slots, and a column with none takes one slot with no
-   valid lane. Any lane may carry any block row, in any order, and the
-   circulants of one slot lie in different block rows. Partly used slots are
-   filled from the least loaded lanes, so no lane holds more than 176
-   circulants of a code.
-2. The pos field numbers the edges of each block row in slot order from 0, and
-   row_last marks the highest.
-3. Sign addresses are given per lane, walking the slots in order. The entry in
-   slot s goes to bank 1 - b when the same lane has an entry of bank b in slot
-   s - (9 + H), and otherwise to the bank that holds fewer entries of the lane
-   so far (bank 0 on a tie). Its address is 2n + bank, where n counts the
-   earlier entries of the lane in that bank. A bank holds at most 88 entries.
-4. CODE_GEOM takes R, C and C - R. CODE_SLOTS takes the number of slots and the
-   hold H, which is one less than the most slots any column of the code takes.
+1. Slots follow the block columns in order. A column of weight w takes
+   max(1, ceil(w / 4)) consecutive slots. Its circulants, in order of block
+   row, are dealt four to a slot, so slot j of the column carries circulants 4j
+   to 4j + 3. A slot with four circulants places them in lanes 0 to 3 in row
+   order. A slot with fewer places them in the lanes that hold the fewest
+   circulants of the code in earlier slots (the lower lane on a tie), the lower
+   row in the lower lane. A column without circulants takes one slot with no
+   valid lane. col_first is set in the first slot of a column and col_last in
+   its last, so a one-slot column has both.
+2. The pos field numbers the circulants of each block row in slot order from 0,
+   and row_last marks the highest. Slot order follows the block columns, so
+   these are the edge positions of section 6.2.
+3. The hold H is the largest number of slots that any column takes, minus 1
+   (0 to 4).
+4. Sign addresses are given per lane. Let D = 9 + H. Two entries of a lane are
+   linked when their slots are D apart, and linked entries form chains. Banks
+   alternate along a chain. A chain with an even number of entries starts in
+   bank 0. Chains with an odd number of entries start in bank 0 and bank 1 in
+   turn, in order of their first slot, beginning with bank 0. The address of an
+   entry is 2n + bank, where n counts the entries of the lane in that bank in
+   earlier slots.
+5. CODE_GEOM takes R, C and C - R, and CODE_SLOTS the number of slots and H.
 
-The distance of 9 + H slots in step 3 is the distance between the read and the
-write of a sign word, and keeping the two in different banks lets each bank be
-a one-port RAM.
+A sign word is read when its slot issues and written D cycles later, and each
+bank is a one-port RAM, so the entries of a lane that lie D slots apart must be
+in different banks. Step 4 ensures this and leaves ceil(N / 2) of the N entries
+of a lane in bank 0 and the rest in bank 1. A lane holds at most 176 entries,
+so no bank exceeds 88. A choice made slot by slot from the counts so far does
+not have this bound, because an entry that a later link forces into the fuller
+bank cannot be moved. Step 1 keeps the lane loads within one of each other, so
+no lane exceeds 176 circulants when the code has at most 704.
+
+Every slot of a code is held for H cycles before its posterior stage, so the
+posterior of a column is complete before its first v2c leaves. Every later
+stage, the sign write included, comes H cycles later than for H = 0, and the
+self-loop turnaround of a code is 14 + H cycles. When a pass of a code with
+hold H_in follows a pass of a code with a larger hold H_out, its first slot
+issues no earlier than H_out - H_in + 1 cycles after the last slot of the
+outgoing pass, so no two slots meet in one stage. The cycles in between carry
+bubbles, which are charged to no queue and do not count in PERF_ISSUE. A pass
+with an equal or larger hold may follow at once. The default code has H = 0.
 
 7.3 Performance Counters
 ------------------------
@@ -646,14 +690,102 @@ pass that has issued 32 bubbles in total while waiting for its columns is
 abandoned and run again from its first slot once the load is complete, so a
 paused or interleaved load never costs the pipeline more than 32 idle cycles.
 
-9. Reset
-========
+9. Job Ends, Abort and Reset
+============================
+
+9.1 Job Outcomes
+----------------
+
+A job ends in one of the ways of Table 14. The job keeps its context until
+its packet has been sent. A status beat alone carries no data beats.
+
+.. table:: Table 14. Job outcomes
+
+   ==============================================  ==============  ===========  ==========================
+   Event                                           result          reason       Packet
+   ==============================================  ==============  ===========  ==========================
+   Decision of section 6.3                         CORRECTED,      0            Data and status for
+                                                   UNCORRECTABLE                CORRECTED, else status
+                                                   or STALLED                   alone
+   Bad descriptor reaches its queue head           ABORTED         1 (DESC)     Status alone
+   Load ends malformed                             ABORTED         2 (INPUT)    Status alone
+   Load times out                                  ABORTED         3 (TIMEOUT)  Status alone
+   Queue abort (section 9.2)                       ABORTED         4            Status alone
+   ==============================================  ==============  ===========  ==========================
+
+A bad descriptor, or one marked by a queue abort, is popped when it reaches
+the head of its queue, even while the queue is disabled, and gets no sense
+request and no decode. A failed load ends its job when the loader reports it, once
+every requested beat has been absorbed or the timeout has run out. When a
+latency-class HARD job has started pass 0 on a load that then fails, that pass
+runs to its end and its result is discarded.
+
+9.2 Queue Abort
+---------------
+
+A write of q to ABORT ends every job of queue q that was accepted before the
+write, and only those. Each job ends once, with the outcome of Table 15 for
+the state it is in when the abort reaches the scheduler. Jobs of other queues
+are not affected, and no context of another queue is freed early.
+
+.. table:: Table 15. Outcome of a queue abort
+
+   ====================================================  ==================================================
+   State of the job                                      Outcome
+   ====================================================  ==================================================
+   Waiting in the queue, bad descriptor or not           ABORTED 4 when it reaches the head, in order, with
+                                                         no sense request and no decode
+   Admitted in the abort cycle                           ABORTED 4 with no sense request
+   Loading, no pass started                              The rest of its requested beats is absorbed. At the
+                                                         load end it is ABORTED 4, whatever the load result
+   Loading, chased pass 0 running                        As above. The pass runs to its end and is discarded
+   Loaded, no pass started                               ABORTED 4 at once
+   Decoding between passes                               ABORTED 4 at once, whether its check state is
+                                                         staged, draining, restoring or saved. A drain or
+                                                         restore of that state is cancelled
+   Pass in progress                                      The pass finishes. At its decision the job ends
+                                                         ABORTED 4, whatever the decision, and no further
+                                                         pass starts
+   Finished, packet not started                          The status beat alone, ABORTED 4
+   Packet started                                        The packet is sent whole with the job's own result
+   ====================================================  ==================================================
+
+Table 16 gives the outcome where the abort meets another event of the same
+job in one cycle.
+
+.. table:: Table 16. Abort meeting another event
+
+   ================================================  ==================================================
+   Event in the abort cycle                          Outcome
+   ================================================  ==================================================
+   Pass decision (any result)                        ABORTED 4. The decision is not reported
+   Start of a pass of the job                        The pass is in progress and finishes first, then
+                                                     ABORTED 4
+   Load end, complete or failed                      ABORTED 4
+   Head pop by admission                             ABORTED 4 with no sense request
+   Packet chosen for output                          ABORTED 4 with the status beat alone, because the
+                                                     record is read in the next cycle
+   ================================================  ==================================================
+
+A packet has started from the cycle after the output unit has chosen it,
+which can be several cycles before its first beat is presented when the
+stream is held. Seen at
+the ports, a job of queue q whose first output beat has not been presented
+when the ABORT write completes may therefore end either way: ABORTED 4 with
+the status beat alone, or with its own result and its whole packet. A packet
+is never cut short. A job accepted after the write is not affected, and a
+second abort of the same queue does not change a job that is already ending.
+
+9.3 Reset
+---------
 
 While rst_ni is low every job, count, queue and context is lost without a
 status record, desc_ready_o, s_axis_tready_o and pready_o are low and no
 valid output is high. An APB transfer under way when rst_ni falls gets no
-response and must be started again. Registers return to the reset values of
-section 7, so ERR_STATUS, STRAY_COUNT, ABORT_STATUS and irq_o are 0, every queue
-is empty and every sequence number restarts at 0. Code tables keep no
-guaranteed contents, so firmware rewrites them after a reset. The first cycle
-after rst_ni rises may carry an APB access, a descriptor or a sense beat.
+response and must be started again. A queue abort, load end or pass decision
+still pending is lost with the job it names, so no job of an abort in progress
+gets a record. Registers return to the reset values of section 7, so
+ERR_STATUS, STRAY_COUNT, ABORT_STATUS and irq_o are 0, every queue is empty and
+every sequence number restarts at 0. Code tables keep no guaranteed contents,
+so firmware rewrites them after a reset. The first cycle after rst_ni rises may
+carry an APB access, a descriptor or a sense beat.

@@ -12,27 +12,30 @@ circulants, one per lane. Table 1 lists the units.
 
 .. table:: Table 1. Units
 
-   ===========  ==============================================================
-   Unit         Contents
-   ===========  ==============================================================
-   qld_intake   APB4 registers, descriptor queues, LLR tables, code-slot
-                configuration, code-table access
-   qld_sched    Context table, admission, sense requests, pass picks, bank S
-                ownership, chasing, termination
-   qld_share    Queue deficits, rounds, pick order, token bucket, credit
-                totals and performance counters
-   qld_llrmap   Sense beats to channel LLR words, per-context table copies,
-                load progress
-   qld_seq      Code-table RAMs, slot fetch and issue, chase check, bank F
-                load strobe
-   qld_cnu      Banks F, B and S, c2v generation, accumulation, sign writes,
-                row syndromes, pass totals, drain and restore
-   qld_perm     Four lanes of inverse and forward rotators
-   qld_vnu      Posterior, v2c, hard decisions, split-column hold, flips
-   qld_ctxmem   Channel, sign, save and hard-decision RAMs of one context
-   qld_out      Output order, segments, latency preemption and status records
-   qld_ram_sp   One-port RAM wrapper
-   ===========  ==============================================================
+   ================  ==============================================================
+   Unit              Contents
+   ================  ==============================================================
+   qld_intake        APB4 registers, descriptor queues, LLR tables, code-slot
+                     configuration, code-table access
+   qld_sched         Context table, admission, sense requests, pass picks, chasing,
+                     termination, load ends, queue abort, code slots in use
+   qld_sched_bank    Owner of bank B, bank S states, saved flags, restore starts and
+                     transfer cancels
+   qld_sched_stall   Stall stop state of every context
+   qld_share         Queue deficits, rounds, pick order, token bucket, credit
+                     totals and performance counters
+   qld_llrmap        Sense beats to channel LLR words, per-context table copies,
+                     load progress
+   qld_seq           Code-table RAMs, slot fetch and issue, chase check, bank F
+                     load strobe
+   qld_cnu           Banks F, B and S, c2v generation, accumulation, sign writes,
+                     row syndromes, pass totals, drain and restore
+   qld_perm          Four lanes of inverse and forward rotators
+   qld_vnu           Posterior, v2c, hard decisions, split-column hold, flips
+   qld_ctxmem        Channel, sign, save and hard-decision RAMs of one context
+   qld_out           Output order, segments, latency preemption and status records
+   qld_ram_sp        One-port RAM wrapper
+   ================  ==============================================================
 
 2. Pipeline Timing
 ==================
@@ -152,7 +155,7 @@ Table 4 gives the meaning of the slot_meta_t fields.
    pass          Pass index
    pass_first    First slot of the pass
    pass_last     Last slot of the pass
-   s_take_b      On the first slot of a pass: bank S takes bank B in cycle 9 + H
+   s_take_b      On the first slot of a pass: bank S takes bank B (section 4.1)
    col_first     First slot of its column
    col_last      Last slot of its column (a one-slot column has both flags)
    col           Block column
@@ -165,23 +168,52 @@ Table 4 gives the meaning of the slot_meta_t fields.
 3.1 Check Node Unit
 -------------------
 
-Check state is kept per check as min1 and min2 (MSG_W - 1 bits each), idx (6
-bits) and the sign product, so CS_W = 2 x (MSG_W - 1) + 7 bits (15 at the
-default). Bank B also keeps the running syndrome bit. Block row r lives in lane
-r mod 4 at row index r / 4 of that lane, so each lane reads and writes one of
-MAX_ROWS / 4 rows.
+Check state is kept per check as min1 and min2 (MSG_W - 1 bits each), idx
+(POS_W, 8 bits) and the sign product, so CS_W = 2 x (MSG_W - 1) + 9 bits (17 at
+the default). idx and the edge position cover rows of up to 160 edges. Bank B
+also keeps the running syndrome bit of every check. Banks F and B hold MAX_ROWS
+rows of Z check states, and any lane may name any row. MAX_ROWS need not be a
+multiple of 4.
 
-In cycle 0 the F row of every valid lane entry is registered. In cycle 1 the
-c2v of the Z checks of each lane is formed from the F row, the code's offset,
-the pos field and the sign word, and registered. In pass 0 every c2v is 0.
+In cycle 0 the F row of every lane is selected, and its magnitude is
+registered: min2 where pos equals idx and min1 otherwise, less the code's
+offset and floored at 0. In cycle 1 the sign product and the sign word give the
+c2v sign, and c2v_o is valid in cycle 2. In pass 0 every c2v is 0.
 
-In cycle 9 each valid lane updates row r of bank B from the Z v2c values and
-hard decisions of fwd_data, following the check-state rule of the interface
-document (pos 0 starts the row). The v2c signs are presented as the sign write
-of the lane at address saddr. On an entry with row_last set, the Z row syndromes
-(running syndrome XOR incoming hard decision) are registered, counted in cycle
-10 and 11, and summed into the pass syndrome weight. pass_result_o carries the
-weight, the flips of the pass from qld_vnu and the tag.
+The accumulate stage of a slot is cycle 9 + H, where H is the hold of the
+slot's code (code_cfg_i[code].hold). The slot metadata passes through the hold
+of qld_vnu, so qld_cnu times every accumulate event from acc_meta_i and keeps
+no hold of its own. In that cycle each valid lane updates its row of bank B
+from the Z v2c values and hard decisions of fwd_data, following the
+check-state rule of the interface specification (pos 0 starts the row), and
+the v2c signs are presented as the sign write of the lane at saddr. On an entry
+with row_last set, the Z row syndromes (running syndrome XOR incoming hard
+decision) are registered in cycle 10 + H, counted in the next two cycles and
+summed into the pass syndrome weight. They are never read back from bank B,
+because B may already hold the next pass. pass_result_o is valid in cycle
+12 + H after the last slot of a pass and carries the weight, the flips of the
+pass from qld_vnu and the tag.
+
+The row multiplexers are built for 450 MHz at Z = 256 as follows.
+
+1. On bank F each lane has a one-hot AND-OR of MAX_ROWS inputs, each one row
+   of Z x CS_W bits (4,352 at Z = 256). The select is decoded in cycle 0 from
+   the row field of slot_i, which is the issue register of qld_seq. The path
+   runs from that register through a 5-bit compare, the fan-out of the select,
+   the AND-OR, the idx compare and the offset subtraction into the magnitude
+   register, about twenty gate levels.
+2. On bank B each lane reads its old row through the same kind of AND-OR,
+   selected from acc_meta_i, which comes from the forward metadata register of
+   qld_perm. The lane forms the new state of its Z checks, and each row then
+   takes the new state of the one lane that names it through a 4-input one-hot
+   lane select with a write enable. The running syndromes follow the same path.
+
+The F row select is not registered a cycle early. Bank F changes at the end of
+cycle -1 of the next pass, which is cycle 0 of the last slot of a pass run back
+to back, so reading F in cycle 1 would also need the F copy moved one cycle
+later. That change keeps the 14-cycle turnaround and is the fallback should the
+cycle-0 path fail timing. Neither path has been timed at Z = 256 since any-row
+access was added.
 
 3.2 Variable Node Unit
 ----------------------
@@ -229,7 +261,8 @@ barrel shifter of log2(Z) stages in two pipeline cycles.
 
 Banks F, B and S each hold MAX_ROWS x Z check states as a flat vector, row by
 row. Bank S is a chain of SAVE_CHUNKS chunks of SAVE_W (1,024) bits that shifts
-one chunk per cycle toward its head. Table 5 lists every move.
+one chunk per cycle toward its head. It is built in qld_cnu_stage. Table 5
+lists every move.
 
 .. table:: Table 5. Bank moves
 
@@ -239,8 +272,8 @@ one chunk per cycle toward its head. Table 5 lists every move.
    F takes S           f_load_o, f_src_o = S        Start of a pass of the context in S
    F takes B           f_load_o, f_src_o = B        Start of a self-loop
    S takes B           s_take_b on a first slot     Bank S gets the state of the
-                       reaching cycle 9             previous pass before the new
-                                                    slot updates B. A drain starts
+                                                    outgoing pass once its last slot
+                                                    has accumulated. A drain starts
    Drain               After S takes B              The head chunk is written to the
                                                     save RAM of the owner at its
                                                     chunk address and fed back to
@@ -251,17 +284,43 @@ one chunk per cycle toward its head. Table 5 lists every move.
                                                     named context and enter at the
                                                     tail. restore_done_o after the
                                                     last one
-   Cancel              s_cancel_i                   Drain and restore stop, and S
-                                                    holds nothing
+   Drain cancel        s_cancel_drain_i             The drain stops with no save
+                                                    write in that cycle
+   Restore cancel      s_cancel_restore_i           The restore stops with no save
+                                                    read in that cycle
    ==================  ===========================  ===================================
+
+S takes B in the cycle after the last accumulate of every slot issued before
+the first slot that carries s_take_b, and never before the cycle after that
+slot issues. qld_cnu counts the slots between issue and accumulate to find that
+cycle, so the take is timed from the outgoing pass, whatever the hold of the
+incoming code. For passes run back to back, S takes B in cycle 10 + H_out after
+the last slot of the outgoing pass, where H_out is the hold of its code, and
+s_loaded_o pulses in the next cycle with the tag of the slots that last updated
+B. For equal holds this is also the accumulate cycle of the first incoming
+slot, which still sees B before its own update. Only one take may be pending,
+so a pass that sets s_take_b must not issue before s_loaded_o of the previous
+take.
+
+F takes B on a self-loop at the earliest in cycle 13 + H after the last slot of
+the previous pass, once its pass result is known, and bank B is complete from
+cycle 10 + H. qld_cnu therefore places no bound on the turnaround of 14 + H.
+When H falls between passes, qld_seq inserts H_out - H_in bubbles, so the first
+incoming slot accumulates no earlier than the cycle after the last outgoing
+one. qld_cnu asserts that no two slots reach the accumulate stage together.
 
 A restore may start while a drain runs, and then the chain shifts once per cycle
 for both. The drain keeps writing head chunks until every chunk of its owner has
-been written, and the restore fills the chain from the tail, so after the
-restore the chain holds the restored context in order. Drain and restore always
-name different contexts, so their save RAMs differ.
+been written, and the restore fills the chain from the tail, replacing only
+chunks that the drain has written, so after the restore the chain holds the
+restored context in order. Drain and restore always name different contexts,
+so their save RAMs differ.
 
-s_loaded_o pulses when S takes B, with the tag of the slots that last updated B.
+A cancel acts on the transfer already under way. A drain cancel leaves a
+restore running and a restore cancel leaves a drain running, and after either
+S holds no state that may be loaded into F, except a restore that completes
+after a drain cancel. A take or a restore request in the cycle of a cancel
+still starts, and a cancel never stops a pending take.
 
 4.2 Ownership Rules
 -------------------
@@ -272,15 +331,16 @@ in S while draining, in S and its save RAM, or in its save RAM alone. The rules
 below keep every move safe.
 
 1. A pass with f_src = S starts only when S holds the newest state of that
-   context in order (restore done, or drain done).
+   context in order (restore done, or drain done) and no take is pending.
 2. A restore starts only when S holds no state that is needed, and only for a
    context whose newest state is in its save RAM alone.
 3. A pass of a context other than the one whose newest state is in bank B sets
    s_take_b when that state is still needed, and starts only when S will be
-   free at cycle 9 of its first slot. S is free when it holds nothing, holds a
-   state that its save RAM also holds, or is taken into F by this pass.
-4. The end of a job cancels the drain or restore that names it and clears S if
-   S names it. A context is freed only when no slot in flight carries its tag.
+   free at the take. S is free when it holds nothing, holds a state that its
+   save RAM also holds, or is taken into F by this pass.
+4. The end of a job cancels the drain or restore that names it
+   (s_cancel_drain_i or s_cancel_restore_i) and clears S if S names it. A
+   context is freed only when no slot in flight carries its tag.
 
 5. Fair Share
 =============
@@ -448,7 +508,8 @@ latency job then runs pass 0 again at a later pass boundary.
 -----------------
 
 A chased pass starts only for a latency-class hard job of a LOADING context
-whose column 0 is written and which has not given up a chase before. The
+whose column 0 is written, which has not given up a chase before and whose
+queue has not been aborted. The
 interface specification allows a bulk job to chase when nothing else can start,
 but qld_sched does not use that. A bulk chase runs at half rate, as section 6.2
 shows, and a context that becomes ready meanwhile waits for it. In the
@@ -464,6 +525,11 @@ chase counts as live state for the bank moves of section 4.2, so a pass that
 starts after it sets s_take_b. If the chase is then given up, the take is
 cancelled when it arrives.
 
+When the load of a running chase fails or its queue is aborted, the context
+goes DONE at the load end and the chase is marked void, like one that is
+given up. The loader marks every column written, so the pass runs to its last
+slot, and the context is freed only after its void result has arrived.
+
 7. Output Order
 ===============
 
@@ -475,3 +541,128 @@ latency-class packet is ready. It keeps the column at which the packet resumes
 for each context. A context stays DONE until its status beat has left, and
 output back-pressure therefore holds only the contexts whose packets wait.
 
+
+qld_out keeps a started flag per context, set in the cycle after it picks the
+context's packet and cleared when the context leaves DONE. The record of a
+DONE context is read in the cycle after the pick, so qld_sched may still
+rewrite it while the flag is low and never after.
+
+8. Termination and Abort
+========================
+
+8.1 Decisions
+-------------
+
+A pass result ends its job when the syndrome weight is 0, when the pass index
+equals iter_cap, when the stall rule holds, or when the job's queue has been
+aborted. The first three give CORRECTED, UNCORRECTABLE and STALLED in that
+order, and an abort overrides all three with ABORTED. qld_sched_stall keeps
+the stall state of Table 7 for every context.
+
+.. table:: Table 7. Stall state per context
+
+   ==============  ========  =========================================================
+   Register        Width     Meaning
+   ==============  ========  =========================================================
+   min_weight_q    COUNT_W   Lowest syndrome weight so far, set by pass 0
+   no_gain_q       STALL_W   Passes since the minimum last fell, saturating
+   stall_due_q     1         One more pass without a new minimum reaches STALL_PASSES
+   ==============  ========  =========================================================
+
+stall_due_q is formed a cycle ahead from the next value of no_gain_q, so the
+decision cycle adds only one 16-bit compare of the weight against the minimum
+to the self-loop pick. A change of STALL_PASSES applies to decisions from the
+cycle after it reaches qld_sched. Firmware should change it only while
+no job decodes, because a decision close to the write may use either value.
+
+8.2 Job Ends
+------------
+
+Every way a job ends sets its context to DONE with the record of Table 8. The
+record fields iterations, flips and syn_weight are those of the final pass for
+a decision and 0 for ABORTED.
+
+.. table:: Table 8. Job ends in qld_sched
+
+   ===================================  =====================  ====================================
+   Event                                Record                 Context action
+   ===================================  =====================  ====================================
+   Final decision                       Result of the pass     Cancel transfers of the job, drop B
+   Load end, INPUT or TIMEOUT           ABORTED, load reason   A running chase is marked void
+   Load end of an aborted job           ABORTED 4              A running chase is marked void
+   Abort, no pass in the pipeline       ABORTED 4              Cancel transfers of the job, drop B
+   Abort, pass in flight or starting    None yet               abort_q set, ends at the decision
+   Abort of a loading context           None yet               abort_q set, ends at the load end
+   Abort, DONE and packet not started   Rewritten ABORTED 4    None
+   Record-only admission                ABORTED, head reason   No sense request, no admit_valid_o
+   ===================================  =====================  ====================================
+
+A context is freed after its release from qld_out, once no pass of it is in
+flight and bank S no longer names it. A void chase therefore holds its context
+until the void result arrives, which also keeps the ownership checks of
+qld_ctxmem valid for the closing slots.
+
+8.3 Record-Only Admissions
+--------------------------
+
+A head whose reason is not REASON_NONE is admitted like any other head, by
+class and deficit, and ignores the queue and code-slot enables. The context
+goes straight to DONE with the head's reason, and qld_out sends its status
+beat in sequence order. The admission pick sees heads one or two cycles late,
+and qld_intake may mark a head ABORT in that time, so the head reason is taken
+at the pick and an abort of the same queue is checked both at the pick and at
+the admission. Any of them makes the admission record-only, and an abort wins
+over DESC. admit_valid_o is low for a record-only admission, so the loader
+expects no load.
+
+Routing these records through a context cannot deadlock. A record waits only
+for a free context of its class, and every busy context ends without help from
+the waiting head: a decoding job ends at its cap at the latest, a loading job
+at its load end or timeout, and a DONE job waits only for records of its own
+queue with lower sequence numbers, which already hold contexts or have left.
+A latency-class record waits for the reserved context while bulk work waits,
+as a latency job does.
+
+8.4 Queue Abort
+---------------
+
+abort_valid_i and abort_queue_i are compared with the queue of every context
+that is not FREE, and with the queue being admitted. Contexts of other queues
+see no change. A context that is READY or DECODING with no pass in flight and
+none starting in the abort cycle ends at once. One with a pass in flight, or
+one that starts a pass in the abort cycle, sets abort_q and ends at that pass's
+decision. A LOADING context sets abort_q and ends at its load end. abort_q also
+stops a chase from starting. A DONE context whose started flag from qld_out is
+low has its record rewritten, and one whose packet has started is left alone.
+
+code_busy_o is registered from the next context table: bit k is high while a
+context that is not FREE holds a job of code slot k. A record-only job holds
+its context too, so its bit stays high until its record has left.
+
+8.5 Tests
+---------
+
+unit-sched drives qld_sched with its own models of the sequencer, the loader,
+bank S control and qld_out, and checks every record against a termination
+rule written independently in the testbench. Table 9 lists the cases of this
+section that it reaches in each run.
+
+.. table:: Table 9. Termination and abort cases in unit-sched
+
+   ================================================  ==============================================
+   Case                                              Check
+   ================================================  ==============================================
+   Stall stop at STALL_PASSES 0, 1, 2 and 3          Result, iterations, flips and weight
+   SOFT1 to SOFT3 jobs                               planes_m1 of the sense request, no chase
+   Bad descriptor heads                              No admit_valid_o, no sense request, record
+   Failed loads, with and without a chase            Job ends the cycle after the load end, record
+   Abort of a queued head or a head being popped     Record-only admission, record
+   Abort of a loading or ready context               Ends at its load end or at once, record
+   Abort of a staged, draining or restoring context  Ends at once, no needed state lost, record
+   Abort of a context with a pass in flight          Ends at the decision, no later pass, record
+   Abort of a DONE context, started or not           Record rewritten only when not started
+   Code slots in use                                 code_busy_o against the testbench's contexts
+   ================================================  ==============================================
+
+Every one of these cases must be reached by some build of the run, or the test
+fails.

@@ -5,10 +5,13 @@ rtl/qld_rotator.sv
 rtl/qld_queues.sv
 rtl/qld_intake.sv
 rtl/qld_share.sv
+rtl/qld_sched_bank.sv
+rtl/qld_sched_stall.sv
 rtl/qld_sched.sv
 rtl/qld_llrmap.sv
 rtl/qld_seq.sv
 rtl/qld_ctxmem.sv
+rtl/qld_cnu_stage.sv
 rtl/qld_cnu.sv
 rtl/qld_perm.sv
 rtl/qld_vnu.sv
