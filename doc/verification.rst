@@ -149,10 +149,13 @@ dv/builds.mk. Table 4 lists them.
    top-z64-reset-stale   z64        Resets in mid-traffic with stale beats, a descriptor for a
                                     missing queue and an APB access in the first cycle after,
                                     lost jobs resubmitted with their job IDs
-   top-z64-abort         z64        40 queue aborts aimed in turn at jobs queued, loading,
-                                    decoding, held by back-pressure and sending output
-   top-z64c3-abort       z64c3      The same with two bulk contexts, so aborts meet staged and
-                                    draining contexts, and two codes
+   top-z64-abort         z64        40 queue aborts aimed in turn at hard jobs queued, loading,
+                                    decoding, held by back-pressure and sending output, aborted
+                                    jobs retried with the same job ID
+   top-z64-abort-gen     z64        The same at another seed and abort rate, where a context's
+                                    load after an abort must still take a new generation
+   top-z64c3-abort       z64c3      The same with soft jobs, two codes and two bulk contexts, so
+                                    aborts also meet long loads and staged and draining contexts
    top-z64-bad-desc      z64        Bad descriptors, a queue disabled for the first half of the
                                     run and descriptors for queues at or above NUM_QUEUES under
                                     traffic

@@ -185,9 +185,16 @@ TOP_ARGS_z64-reset-stale := --code r889_z64.qct --sense mix --rber 4e-3 --queues
 
 TOP_NAMES   += z64-abort
 TOP_BIN_z64-abort       := $(TB_SIM_Z64)
-TOP_ARGS_z64-abort      := --code r889_z64.qct --sense mix --rber 1.2e-2 --iter-cap 30 --queues 4 \
-                           --latency-queues 3 --aborts 40 --abort-gap 200:1500 --bp 0.3 \
-                           --bp-burst 200 --gap 0.1 --frames 80 --seed 179
+TOP_ARGS_z64-abort      := --code r889_z64.qct --rber 5e-3 --iter-cap 20 --queues 4 --latency-queues 3 \
+                           --aborts 40 --abort-gap 400:2000 --bp 0.4 --bp-burst 300 --gap 0.1 \
+                           --retry --frames 120 --seed 179
+
+# a context's load after an abort must take a new generation
+TOP_NAMES   += z64-abort-gen
+TOP_BIN_z64-abort-gen   := $(TB_SIM_Z64)
+TOP_ARGS_z64-abort-gen  := --code r889_z64.qct --rber 5e-3 --iter-cap 20 --queues 4 --latency-queues 3 \
+                           --aborts 30 --abort-gap 500:2500 --bp 0.4 --bp-burst 300 --gap 0.1 \
+                           --retry --frames 100 --seed 176
 
 TOP_NAMES   += z64-bad-desc
 TOP_BIN_z64-bad-desc    := $(TB_SIM_Z64)
@@ -202,10 +209,10 @@ TOP_ARGS_z64-periphery  := --code r889_z64.qct --code2 t_edge_z64.qct --peripher
 
 TOP_NAMES   += z64c3-abort
 TOP_BIN_z64c3-abort     := $(TB_SIM_Z64C3)
-TOP_ARGS_z64c3-abort    := --code r889_z64.qct --code2 s1632_z64.qct --sense mix --rber 1.2e-2 \
-                           --iter-cap 30 --queues 5 --latency-queues 4 --aborts 40 \
-                           --abort-gap 200:1500 --bp 0.3 --bp-burst 200 --gap 0.1 --frames 80 \
-                           --seed 183
+TOP_ARGS_z64c3-abort    := --code r889_z64.qct --code2 s1632_z64.qct --sense mix --rber 5e-3 \
+                           --iter-cap 20 --queues 5 --latency-queues 4 --aborts 40 \
+                           --abort-gap 400:2000 --bp 0.4 --bp-burst 300 --gap 0.1 --retry \
+                           --frames 120 --seed 183
 
 # latency bound with bulk soft jobs loading and correcting
 TOP_NAMES   += z64c3-latency-soft

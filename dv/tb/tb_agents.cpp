@@ -353,6 +353,12 @@ void Bench::sample_sreq() {
       fail(&job, text);
     }
   }
+  if (options_.verbose) {
+    std::printf("qld_sim: cycle %llu: request for job %d (queue %d, id 0x%04x), context %d, "
+                "generation %d\n",
+                static_cast<unsigned long long>(cycle_), job.index, queue, job.id, ctx, gen);
+  }
+
   // last_gen_ holds the previous generation plus one, 0 before the first load
   if (last_gen_[ctx] == gen + 1) {
     std::snprintf(text, sizeof text, "context %d reuses generation %d of its previous load", ctx,
@@ -723,7 +729,8 @@ void Bench::finish_job(Job& job, const std::vector<uint32_t>& record) {
     strays_.push_back(stray);
   }
   job.leftover.clear();
-  if (options_.retry && result == qld::RES_ABORTED && !job.bad && job.retry_of < 0) {
+  const bool retried = !job.bad || job.bad_reason == REASON_ABORT;
+  if (options_.retry && result == qld::RES_ABORTED && retried && job.retry_of < 0) {
     retry_job(job);
   }
 

@@ -98,6 +98,7 @@ constexpr int MAX_CODE_SLOTS          = 296;
 // leaving and its queue's ABORT_STATUS bit or its code slot's in-use bit
 // clearing. The ports do not fix these, so they are kept small.
 constexpr uint64_t OUTPUT_SLACK  = 8;
+constexpr uint64_t ABORT_AIM_WAIT = 5000;
 constexpr uint64_t RELEASE_SLACK = 64;
 
 // Stale beats replayed after a job's record, at most
@@ -575,6 +576,7 @@ class Bench {
   uint64_t next_abort_         = 0;
   int aborts_done_             = 0;
   int abort_pick_              = 0;
+  uint64_t abort_aim_since_    = 0;
   bool abort_busy_             = false;
   std::array<int, ABORT_CLASSES> abort_classes_{};
   std::array<int, FAULT_KINDS> fault_counts_{};

@@ -291,10 +291,13 @@ void Bench::abort_step() {
   poll_abort_status();
   if (abort_busy_ || aborts_done_ >= options_.aborts || cycle_ < next_abort_) return;
 
-  // aim at each place a job can stand in turn
-  int queue = -1;
-  int aimed = -1;
-  for (int step = 0; step < ABORT_CLASSES && queue < 0; ++step) {
+  // Aim at each place a job can stand in turn, waiting a while for the aimed
+  // one before taking the next place that has a job.
+  if (abort_aim_since_ == 0) abort_aim_since_ = cycle_;
+  const int tries = cycle_ - abort_aim_since_ < ABORT_AIM_WAIT ? 1 : ABORT_CLASSES;
+  int queue       = -1;
+  int aimed       = -1;
+  for (int step = 0; step < tries && queue < 0; ++step) {
     const int wanted = (abort_pick_ + step) % ABORT_CLASSES;
     std::vector<int> candidates;
     for (const Job& job : jobs_) {
@@ -308,9 +311,11 @@ void Bench::abort_step() {
       aimed = wanted;
     }
   }
+  if (queue < 0 && tries == 1) return;
   if (queue < 0) queue = static_cast<int>(fault_rng_.below(options_.queues));
   if (desc_job_ >= 0 && jobs_[desc_job_].queue == queue) return;
 
+  abort_aim_since_     = 0;
   abort_pick_          = (aimed < 0 ? abort_pick_ : aimed) + 1;
   abort_busy_          = true;
   desc_blocked_[queue] = true;
