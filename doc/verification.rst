@@ -139,7 +139,9 @@ dv/builds.mk. Table 4 lists them.
    top-fullqueue         z64        A full queue blocks only itself, then resumes
    top-z64-soft          z64        Soft and hard jobs over four queues, four LLR tables and
                                     two codes, with back-pressure and input gaps
-   top-z64-soft-sat      z64        Soft jobs with every LLR saturated at RBER 1.2e-2
+   top-z64-soft-sat      z64        Soft jobs at RBER 1.2e-2 whose reliable reads map to
+                                    saturated LLRs, so wrong bits read as reliable are
+                                    confidently wrong
    top-z64-stall         z64        STALL_PASSES 3, jobs end STALLED as the model says
    top-z64-llr-rewrite   z64        LLR table of a loading soft job rewritten, the job keeps its
                                     copy and later jobs take the new table

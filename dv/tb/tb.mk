@@ -157,7 +157,7 @@ TOP_ARGS_z64-soft       := --code r889_z64.qct --code2 t_edge_z64.qct --sense mi
 
 TOP_NAMES   += z64-soft-sat
 TOP_BIN_z64-soft-sat    := $(TB_SIM_Z64)
-TOP_ARGS_z64-soft-sat   := --code r889_z64.qct --sense mix --llr 7,7,7,7,-8,-8,-8,-8 --rber 1.2e-2 \
+TOP_ARGS_z64-soft-sat   := --code r889_z64.qct --sense mix --llr 7,6,4,2,-8,-7,-5,-3 --rber 1.2e-2 \
                            --iter-cap 12 --queues 4 --latency-queues 3 --frames 16 --seed 157
 
 TOP_NAMES   += z64-stall
