@@ -326,7 +326,8 @@ module qld_sched
   // ---------------------------------------------------------------------------
   // Queue heads and free contexts are judged one cycle ahead of the pick.
   // Those registers lag the popped head and the new context state by one
-  // cycle after an admission, so picks pause for that cycle too.
+  // cycle after an admission, and the admission keys of qld_share by two, so
+  // picks pause until the admission shows in both.
   logic        [NUM_QUEUES-1:0] queue_ok;
   logic        [NUM_QUEUES-1:0] queue_latency;
   logic        [NUM_QUEUES-1:0] latency_ready;
@@ -345,7 +346,7 @@ module qld_sched
   logic        [     CTX_W-1:0] latency_ctx_q;
   logic        [     CTX_W-1:0] bulk_ctx_q;
   logic                         adm_pend_q;
-  logic                         adm_hold_q;
+  logic        [           1:0] adm_hold_q;
   logic                         adm_latency_q;
   logic        [   QUEUE_W-1:0] adm_queue_q;
   logic        [     CTX_W-1:0] adm_ctx_q;
@@ -389,20 +390,20 @@ module qld_sched
   assign admit_cand = any_latency_q ? ready_latency_q : ready_bulk_q;
   assign admit_win = queue_wins(admit_cand);
   assign queue_pick = queue_encode(admit_win);
-  assign admit_go   = !adm_pend_q && !adm_hold_q && (!sreq_valid_o || sreq_ready_i)
+  assign admit_go   = !adm_pend_q && (adm_hold_q == '0) && (!sreq_valid_o || sreq_ready_i)
                       && queue_pick.found;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       adm_pend_q    <= 1'b0;
-      adm_hold_q    <= 1'b0;
+      adm_hold_q    <= '0;
       adm_latency_q <= 1'b0;
       adm_queue_q   <= '0;
       adm_ctx_q     <= '0;
       adm_last_q    <= '0;
     end else begin
       adm_pend_q <= admit_go;
-      adm_hold_q <= adm_pend_q;
+      adm_hold_q <= {adm_hold_q[0], adm_pend_q};
       if (admit_go) begin
         adm_latency_q <= any_latency_q;
         adm_queue_q   <= queue_pick.index;

@@ -57,6 +57,33 @@ module qld_share
   localparam logic signed [KEY_W-1:0] KEY_MIN = {1'b1, {(KEY_W - 1) {1'b0}}};
   localparam logic signed [BUCKET_W-1:0] ONE_TOKEN = BUCKET_W'(1 << TOKEN_FRAC);
 
+  // Admission keys are deficits per unit of weight. RECIP_FRAC fraction bits
+  // of 1 / weight, HELD_SHIFT such that a held context counts 1,024 slots.
+  localparam int unsigned RECIP_FRAC = 16;
+  localparam int unsigned RECIP_W = RECIP_FRAC + 1;
+  localparam int unsigned HELD_SLOTS_LOG2 = 10;
+  localparam int unsigned HELD_SHIFT = RECIP_FRAC - HELD_SLOTS_LOG2;
+  localparam int unsigned SCALED_W = 20;
+  localparam int unsigned PRODUCT_W = SCALED_W + RECIP_W;
+  localparam int unsigned HELD_W = clog2_min1(MAX_CTX + 1);
+  localparam int unsigned HELD_TERM_W = RECIP_W + HELD_W;
+  localparam logic signed [SCALED_W-1:0] SCALED_MAX = {1'b0, {(SCALED_W - 1) {1'b1}}};
+  localparam logic signed [SCALED_W-1:0] SCALED_MIN = {1'b1, {(SCALED_W - 1) {1'b0}}};
+
+  typedef logic [RECIP_W-1:0] recip_table_t[256];
+
+  // Constant table of round(2^16 / w), 0 for the invalid weight 0
+  function automatic recip_table_t recip_table();
+    recip_table_t table_out;
+    table_out[0] = '0;
+    for (int w = 1; w < 256; w++) begin
+      table_out[w] = RECIP_W'(((1 << RECIP_FRAC) + w / 2) / w);
+    end
+    return table_out;
+  endfunction
+
+  localparam recip_table_t RECIP = recip_table();
+
   if (NUM_QUEUES < 2 || NUM_QUEUES > MAX_QUEUES || NUM_CTX > MAX_CTX) begin : g_param_check
     $error("qld_share: NUM_QUEUES must be 2 to 16 and NUM_CTX at most 8");
   end
@@ -96,6 +123,20 @@ module qld_share
       if (slot_i.tag.ctx == CTX_W'(c)) begin
         issue_queue   = ctx_info_i[c].queue;
         issue_latency = ctx_info_i[c].latency;
+      end
+    end
+  end
+
+  logic [NUM_QUEUES-1:0][HELD_W-1:0] held;
+
+  always_comb begin
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      held[q] = '0;
+      for (int c = 0; c < NUM_CTX; c++) begin
+        if (ctx_info_i[c].queue == QUEUE_W'(q) && (ctx_info_i[c].state == CTX_LOADING
+            || ctx_info_i[c].state == CTX_READY || ctx_info_i[c].state == CTX_DECODING)) begin
+          held[q] = held[q] + 1'b1;
+        end
       end
     end
   end
@@ -270,6 +311,85 @@ module qld_share
   end
 
   // ---------------------------------------------------------------------------
+  // Admission keys
+  // ---------------------------------------------------------------------------
+  // The key of a queue is its deficit per unit of weight, less 1,024 slots per
+  // unit of weight for each context it holds undecided, so a queue is admitted
+  // in proportion to its weight and not only to what it is owed. The quotient
+  // is refreshed for one queue a cycle behind the credit counter, while the
+  // held term uses the live count, so a new admission shows in the key at once.
+  logic signed [  SCALED_W-1:0]                  scaled_deficit;
+  logic signed [  SCALED_W-1:0]                  div_deficit_q;
+  logic        [   RECIP_W-1:0]                  div_recip_q;
+  logic signed [ PRODUCT_W:0]                    div_product;
+  logic        [NUM_QUEUES-1:0][   RECIP_W-1:0]  recip_q;
+  logic signed [NUM_QUEUES-1:0][  SCALED_W-1:0]  per_weight_q;
+  logic signed [NUM_QUEUES-1:0][     KEY_W-1:0]  adm_key_q;
+  logic signed [NUM_QUEUES-1:0][    SCALED_W:0]  adm_key;
+  logic        [NUM_QUEUES-1:0][HELD_TERM_W-1:0] held_term;
+  logic        [    DEFICIT_W-1:0]               next_deficit;
+
+  always_comb begin
+    next_deficit = '0;
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      if (credit_next_q == QIDX_W'(q)) begin
+        next_deficit = deficit_q[q];
+      end
+    end
+  end
+
+  always_comb begin
+    if (next_deficit[DEFICIT_W-1:SCALED_W-1] == '0
+        || next_deficit[DEFICIT_W-1:SCALED_W-1] == '1) begin
+      scaled_deficit = next_deficit[SCALED_W-1:0];
+    end else begin
+      scaled_deficit = next_deficit[DEFICIT_W-1] ? SCALED_MIN : SCALED_MAX;
+    end
+  end
+
+  assign div_product = div_deficit_q * $signed({1'b0, div_recip_q});
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      div_deficit_q <= '0;
+      div_recip_q   <= RECIP[1];
+      recip_q       <= {NUM_QUEUES{RECIP[1]}};
+      per_weight_q  <= '0;
+    end else begin
+      div_deficit_q <= scaled_deficit;
+      div_recip_q   <= RECIP[next_weight];
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        if (mul_queue_q == QIDX_W'(q)) begin
+          recip_q[q]      <= div_recip_q;
+          per_weight_q[q] <= SCALED_W'(div_product >>> RECIP_FRAC);
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      held_term[q] = HELD_TERM_W'((HELD_TERM_W'(held[q]) * HELD_TERM_W'(recip_q[q])) >> HELD_SHIFT);
+      adm_key[q]   = {per_weight_q[q][SCALED_W-1], per_weight_q[q]}
+                     - (SCALED_W + 1)'(held_term[q]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      adm_key_q <= '0;
+    end else begin
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        if (adm_key[q][SCALED_W:KEY_W-1] == '0 || adm_key[q][SCALED_W:KEY_W-1] == '1) begin
+          adm_key_q[q] <= adm_key[q][KEY_W-1:0];
+        end else begin
+          adm_key_q[q] <= adm_key[q][SCALED_W] ? KEY_MIN : KEY_MAX;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Pick order
   // ---------------------------------------------------------------------------
   // Every pair of requesters is compared one cycle ahead and the outcome is
@@ -283,7 +403,7 @@ module qld_share
   logic [NUM_QUEUES-1:0][       KEY_W:0] queue_prio;
 
   for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_queue_prio
-    assign queue_prio[q] = {1'b0, key_q[q]};
+    assign queue_prio[q] = {1'b0, adm_key_q[q]};
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -8,7 +8,8 @@ TB_HDR      := $(wildcard $(TB_DIR)/*.h)
 TB_RTL      := $(shell grep -v '^+' rtl/qld.f)
 TB_JOBS     ?= 2
 TB_TRACE    ?= 0
-TB_DEPS     := $(TB_SRC) $(TB_HDR) $(TB_RTL) rtl/qld.f model/qld_model.h $(OBJ)/libqldmodel.a
+TB_PUBLIC   := $(TB_DIR)/tb_public.vlt
+TB_DEPS     := $(TB_SRC) $(TB_HDR) $(TB_RTL) rtl/qld.f $(TB_PUBLIC) model/qld_model.h $(OBJ)/libqldmodel.a
 
 TB_VFLAGS   := --cc --exe --build -j $(TB_JOBS) --threads 1 --top-module qld_top \
                --assert --x-assign unique --x-initial unique -Wno-fatal \
@@ -24,7 +25,7 @@ endif
 # $(1) executable, $(2) the words Z NUM_CTX MSG_W NUM_QUEUES MAX_ROWS
 define tb_verilate
 	@mkdir -p $(1).vl
-	$(VERILATOR) $(TB_VFLAGS) -f rtl/qld.f \
+	$(VERILATOR) $(TB_VFLAGS) $(TB_PUBLIC) -f rtl/qld.f \
 	  -GZ=$(word 1,$(2)) -GNUM_CTX=$(word 2,$(2)) -GMSG_W=$(word 3,$(2)) \
 	  -GNUM_QUEUES=$(word 4,$(2)) -GMAX_ROWS=$(word 5,$(2)) \
 	  -CFLAGS "-DQLD_Z=$(word 1,$(2)) -DQLD_NUM_CTX=$(word 2,$(2)) -DQLD_MSG_W=$(word 3,$(2))" \
@@ -210,6 +211,18 @@ TARGET_NAMES += share-two
 TARGET_BIN_share-two    := $(OBJ)/qld_sim
 TARGET_ARGS_share-two   := --code r889.qct --rber 4e-3 --queues 2 --weights 3,1 --queue-jobs 150,50 \
                            --share-window 20000 --name two-queues --seed 113
+
+TARGET_NAMES += share-four
+TARGET_BIN_share-four   := $(OBJ)/qld_sim
+TARGET_ARGS_share-four  := --code r889.qct --rber 4e-3 --queues 4 --weights 4,2,1,1 \
+                           --queue-jobs 128,64,32,32 --share-window 20000 --name four-queues \
+                           --seed 149
+
+TARGET_NAMES += share-binary
+TARGET_BIN_share-binary  := $(OBJ)/qld_sim
+TARGET_ARGS_share-binary := --code r889.qct --rber 4e-3 --queues 4 --weights 8,4,2,1 \
+                            --queue-jobs 160,80,40,20 --share-window 20000 --name binary \
+                            --seed 151
 
 # latency bound: every bulk context on capped 60-iteration jobs, one bulk
 # queue correcting and reloading, latency jobs released at random phases

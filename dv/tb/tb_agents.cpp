@@ -40,6 +40,10 @@ bool Bench::desc_eligible(int queue) const {
       (outstanding_[queue] > 0 || cycle_ < release_[queue])) {
     return false;
   }
+  if (options_.latency_phase_step > 0 && is_latency(queue) &&
+      (phase_release_[queue] == 0 || cycle_ < phase_release_[queue])) {
+    return false;
+  }
   const bool directed = queue == options_.full_queue;
   switch (full_phase_) {
     case FullPhase::FILL:
@@ -328,14 +332,24 @@ void Bench::sample_sreq() {
 // A pending latency-class load starts at the next segment boundary. Other
 // loads take turns at random, so their segments interleave.
 void Bench::start_segment() {
-  int pick = -1;
-  for (size_t i = 0; i < loads_.size() && pick < 0; ++i) {
-    if (loads_[i].latency) pick = static_cast<int>(i);
+  std::vector<int> ready;
+  for (size_t i = 0; i < loads_.size(); ++i) {
+    if (!load_paused(loads_[i])) ready.push_back(static_cast<int>(i));
   }
-  if (pick < 0) pick = static_cast<int>(timing_rng_.below(static_cast<uint32_t>(loads_.size())));
+  if (ready.empty()) return;
+  int pick = -1;
+  for (size_t i = 0; i < ready.size() && pick < 0 && !options_.latency_interleave; ++i) {
+    if (loads_[ready[i]].latency) pick = ready[i];
+  }
+  if (pick < 0) pick = ready[timing_rng_.below(static_cast<uint32_t>(ready.size()))];
   const Load& load = loads_[pick];
   int length =
       timing_rng_.below(2) ? SEG_BEATS : 1 + static_cast<int>(timing_rng_.below(SEG_BEATS));
+  // single beats past the pause point, so the pause can start at any beat
+  if (load.latency && options_.pause_beat > 0 && load.plane == 0 &&
+      load.beat >= options_.pause_beat) {
+    length = 1;
+  }
   seg_load_ = pick;
   seg_left_ = std::min(length, load.cols - load.beat);
 }

@@ -564,6 +564,7 @@ int Bench::run() {
   make_jobs();
   for (const Job& job : jobs_) pending_[job.queue].push_back(job.index);
   ctx_job_.fill(-1);
+  watch_job_.fill(-1);
   if (options_.full_queue >= 0) full_phase_ = FullPhase::FILL;
 
   // Descriptors may arrive while firmware programs the block, because queues
@@ -592,6 +593,7 @@ int Bench::run() {
       }
       tick();
       track_backlog();
+      watch_schedule();
       check_admission();
       full_queue_step();
       if (options_.share_window > 0 && cycle_ >= next_snapshot_) {
@@ -619,6 +621,7 @@ int Bench::run() {
     for (int i = 0; i < DRAIN_CYCLES && !stopped(); ++i) {
       tick();
       track_backlog();
+      watch_schedule();
       service_background(false);
     }
     run_background();
@@ -709,6 +712,7 @@ int Bench::report() {
   report_perf();
   report_share();
   report_targets();
+  report_schedule();
   if (worst) {
     std::printf(
         "qld_sim: latency class: %d jobs into an idle queue, worst %llu cycles at %d iterations, "
@@ -737,6 +741,10 @@ int Bench::report() {
       options_.frames, results[0], results[1], results[2], results[3], mismatches,
       options_.frames - completed_, global_errors_, static_cast<unsigned long long>(cycle_),
       seconds, seconds > 0.0 ? cycle_ / seconds : 0.0);
+  if (options_.assert_targets && targets_missed_ > 0) {
+    std::printf("qld_sim: FAIL with %d targets missed\n", targets_missed_);
+    ++global_errors_;
+  }
   if (global_errors_ > 0) {
     std::printf("qld_sim: FAIL with %d errors outside job checks\n", global_errors_);
   }

@@ -77,6 +77,10 @@ constexpr uint64_t ADMIT_SLACK      = 32;
 constexpr int FULL_HOLD_CYCLES = 200;
 constexpr int FULL_OTHERS      = 8;
 
+// Directed latency cases: cycles from a latency job's first beat to the first
+// pick that may take its chase
+constexpr uint64_t BOUNDARY_SLACK = 8;
+
 // Targets of the requirements
 constexpr double TARGET_ISSUE_TWO = 0.90;
 constexpr double TARGET_ISSUE_ONE = 144.0 / 158.0;
@@ -135,6 +139,15 @@ struct Options {
   bool exact_charge      = false;
   bool latency_target    = false;
   std::string name       = "run";
+
+  // scheduling scenarios, traces and asserted targets
+  bool share_trace        = false;
+  bool assert_targets     = false;
+  int pause_beat          = -1;
+  uint64_t pause_cycles   = 0;
+  bool latency_interleave = false;
+  int latency_phase_step  = 0;
+  bool latency_boundary   = false;
 };
 
 bool parse_options(int argc, char** argv, Options& options, std::string& error);
@@ -319,6 +332,13 @@ class Bench {
   void report_perf();
   void report_share();
   void report_targets();
+  void target_line(const char* text, bool met);
+
+  // scheduling trace and directed latency cases
+  void watch_schedule();
+  void trace_window(uint64_t start, uint64_t end);
+  void report_schedule();
+  bool load_paused(const Load& load);
 
   // reporting
   void fail(Job* job, const std::string& message);
@@ -433,6 +453,41 @@ class Bench {
   std::array<bool, MAX_QUEUES> sure_all_{};
   std::array<bool, MAX_QUEUES> possible_any_{};
   std::vector<ShareWindow> windows_;
+  int targets_missed_ = 0;
+
+  // scheduling trace, from the harness and a few public RTL registers
+  struct QueueTrace {
+    uint64_t held    = 0;
+    uint64_t loaded  = 0;
+    uint64_t slots   = 0;
+    uint64_t forfeit = 0;
+    int admits       = 0;
+    int passes       = 0;
+    int rounds_owed  = 0;
+  };
+  std::array<QueueTrace, MAX_QUEUES> trace_queue_{};
+  std::array<int, 8> watch_job_{};
+  std::array<int, 8> watch_passes_{};
+  std::array<uint64_t, 8> watch_since_{};
+  int watch_rounds_          = 0;
+  uint64_t watch_window_     = 0;
+  uint64_t last_pass_start_  = 0;
+  int last_pass_ctx_         = -1;
+
+  // directed latency cases
+  std::vector<bool> pause_done_;
+  int paused_job_            = -1;
+  uint64_t pause_end_        = 0;
+  uint64_t pause_cycles_     = 0;
+  uint64_t pause_issue_      = 0;
+  int pauses_                = 0;
+  int pause_abandons_        = 0;
+  int abandons_              = 0;
+  std::array<uint64_t, 8> watch_first_beat_{};
+  int boundary_checked_      = 0;
+  int boundary_with_hold_    = 0;
+  int phase_index_           = 0;
+  std::array<uint64_t, MAX_QUEUES> phase_release_{};
 
   // activity seen
   int busy_max_     = 0;

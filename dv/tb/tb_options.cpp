@@ -112,6 +112,46 @@ bool parse_sense(const std::string& text, int& sense) {
   return false;
 }
 
+// -----------------------------------------------------------------------------
+// Scheduling scenarios and traces
+// -----------------------------------------------------------------------------
+bool schedule_flag(const std::string& name, Options& options) {
+  if (name == "--share-trace") {
+    options.share_trace = true;
+  } else if (name == "--assert-targets") {
+    options.assert_targets = true;
+  } else if (name == "--latency-interleave") {
+    options.latency_interleave = true;
+  } else if (name == "--latency-boundary") {
+    options.latency_boundary = true;
+    options.perf             = true;
+  } else {
+    return false;
+  }
+  return true;
+}
+
+bool schedule_option(const std::string& name, const std::string& value, Options& options,
+                     bool& ok) {
+  long long number = 0;
+  if (name == "--latency-pause") {
+    size_t colon  = value.find(':');
+    long long low = 0;
+    ok = colon != std::string::npos && to_long(value.substr(0, colon), low) &&
+         to_long(value.substr(colon + 1), number) && low >= 1 && low < 160 && number >= 1 &&
+         number <= 1000000;
+    options.pause_beat   = static_cast<int>(low);
+    options.pause_cycles = static_cast<uint64_t>(number);
+    options.perf         = true;
+  } else if (name == "--latency-phase") {
+    ok = to_long(value, number) && number >= 1 && number <= 1000;
+    options.latency_phase_step = static_cast<int>(number);
+  } else {
+    return false;
+  }
+  return true;
+}
+
 }  // namespace
 
 void print_usage() {
@@ -159,7 +199,18 @@ void print_usage() {
       "  --perf                  read the performance counters and report issue rates\n"
       "  --share-window N        snapshot every N cycles and report fair share (implies --perf)\n"
       "  --exact-charge          charged slots must equal (iterations + 1) x slots per job\n"
-      "  --name TEXT             scenario name in target lines\n");
+      "  --name TEXT             scenario name in target lines\n"
+      "scheduling scenarios and traces:\n"
+      "  --share-trace           print admissions, loads, passes and forfeits, and a summary\n"
+      "                          of each fair-share window\n"
+      "  --assert-targets        a missed share, latency or issue target fails the run\n"
+      "  --latency-pause B:N     every latency load stops for N cycles after B beats\n"
+      "  --latency-interleave    latency loads take no precedence at segment boundaries\n"
+      "  --latency-phase STEP    release each latency job STEP x k cycles after a bulk pass\n"
+      "                          start (k counts the jobs), sweeping the arrival phase\n"
+      "  --latency-boundary      a latency job's pass 0 must be the first pass started\n"
+      "                          after its first beat, and bank S must hold a bulk context\n"
+      "                          at some of those starts\n");
 }
 
 bool parse_options(int argc, char** argv, Options& options, std::string& error) {
@@ -198,6 +249,7 @@ bool parse_options(int argc, char** argv, Options& options, std::string& error) 
       options.latency_target = true;
       continue;
     }
+    if (schedule_flag(name, options)) continue;
     if (name == "--help" || name == "-h") {
       print_usage();
       std::exit(0);
@@ -322,6 +374,7 @@ bool parse_options(int argc, char** argv, Options& options, std::string& error) 
       options.perf         = true;
     } else if (name == "--name") {
       options.name = value;
+    } else if (schedule_option(name, value, options, ok)) {
     } else {
       error = "unknown option " + name;
       return false;
@@ -386,6 +439,15 @@ bool parse_options(int argc, char** argv, Options& options, std::string& error) 
               "--reset-at or --reg-checks";
       return false;
     }
+  }
+  if ((options.pause_beat > 0 || options.latency_phase_step > 0 || options.latency_boundary) &&
+      options.latency_queues.empty()) {
+    error = "--latency-pause, --latency-phase and --latency-boundary need --latency-queues";
+    return false;
+  }
+  if (options.latency_phase_step > 0 && options.latency_gap_max == 0) {
+    error = "--latency-phase needs --latency-gap for the least wait between latency jobs";
+    return false;
   }
   if (options.error_free) options.rber = 0.0;
   return true;

@@ -9,6 +9,8 @@
 
 #include "tb_bench.h"
 
+#include "Vqld_top___024root.h"
+
 namespace tb {
 
 namespace {
@@ -46,6 +48,10 @@ void Bench::request_snapshot() {
     pending_snapshot_.possible_any = possible_any_;
     sure_all_.fill(true);
     possible_any_.fill(false);
+    if (snapshots_ > 0) trace_window(watch_window_, result.cycle);
+    trace_queue_.fill(QueueTrace{});
+    watch_rounds_ = 0;
+    watch_window_ = result.cycle;
   };
   background_.push_back(std::move(capture));
 
@@ -229,10 +235,12 @@ void Bench::report_share() {
   }
   std::printf("%s\n", line.c_str());
 
-  int measured   = 0;
-  double worst   = -1.0;
-  int worst_q    = -1;
-  int worst_w    = -1;
+  int measured = 0;
+  double worst = -1.0;
+  int worst_q  = -1;
+  int worst_w  = -1;
+  std::array<double, MAX_QUEUES> queue_worst;
+  queue_worst.fill(-1.0);
   for (size_t w = 0; w < windows_.size(); ++w) {
     const ShareWindow& window = windows_[w];
     int backlogged            = 0;
@@ -242,8 +250,11 @@ void Bench::report_share() {
                   static_cast<unsigned long long>(window.start),
                   static_cast<unsigned long long>(window.cycles), window.slots);
     line = head;
-    if (window.mixed || backlogged < 2 || window.slots == 0) {
-      line += window.mixed ? "  backlog changed, not measured" : "  under two queues backlogged";
+    if (window.cycles < options_.share_window || window.mixed || backlogged < 2 ||
+        window.slots == 0) {
+      line += window.cycles < options_.share_window ? "  short, not measured"
+              : window.mixed                        ? "  backlog changed, not measured"
+                                                    : "  under two queues backlogged";
       std::printf("%s\n", line.c_str());
       continue;
     }
@@ -255,6 +266,7 @@ void Bench::report_share() {
       } else {
         const double error = 100.0 * (window.cells[q].share / window.cells[q].owed - 1.0);
         std::snprintf(cell, sizeof cell, " %+6.1f", error);
+        queue_worst[q] = std::max(queue_worst[q], std::fabs(error));
         if (std::fabs(error) > worst) {
           worst   = std::fabs(error);
           worst_q = q;
@@ -266,16 +278,41 @@ void Bench::report_share() {
     std::printf("%s\n", line.c_str());
   }
 
+  char text[240];
   if (measured == 0) {
     fail(nullptr, "fair share: no window had a steady backlog of two or more queues");
-    std::printf("target share(%s): not measured, target %.0f%%, missed\n", options_.name.c_str(),
-                100.0 * TARGET_SHARE);
+    std::snprintf(text, sizeof text, "target share(%s): not measured, target %.0f%%, missed",
+                  options_.name.c_str(), 100.0 * TARGET_SHARE);
+    target_line(text, false);
     return;
   }
-  std::printf("target share(%s): measured worst %.1f%% (queue %d, window %d, %d windows), "
-              "target %.0f%%, %s\n",
-              options_.name.c_str(), worst, worst_q, worst_w, measured, 100.0 * TARGET_SHARE,
-              verdict(worst <= 100.0 * TARGET_SHARE));
+  line = "qld_sim: worst error per queue     ";
+  for (int q = 0; q < options_.queues; ++q) {
+    char cell[16];
+    if (queue_worst[q] < 0.0) {
+      std::snprintf(cell, sizeof cell, "      -");
+    } else {
+      std::snprintf(cell, sizeof cell, " %6.1f", queue_worst[q]);
+    }
+    line += cell;
+  }
+  std::printf("%s\n", line.c_str());
+  const bool met = worst <= 100.0 * TARGET_SHARE;
+  std::snprintf(text, sizeof text,
+                "target share(%s): measured worst %.1f%% (queue %d, weight %d, window %d, %d "
+                "windows), target %.0f%%, %s",
+                options_.name.c_str(), worst, worst_q, options_.weights[worst_q], worst_w, measured,
+                100.0 * TARGET_SHARE, verdict(met));
+  target_line(text, met);
+}
+
+// -----------------------------------------------------------------------------
+// Targets
+// -----------------------------------------------------------------------------
+// Every target line goes through here, so --assert-targets can fail the run
+void Bench::target_line(const char* text, bool met) {
+  std::printf("%s\n", text);
+  if (!met) ++targets_missed_;
 }
 
 // -----------------------------------------------------------------------------
@@ -323,9 +360,12 @@ void Bench::report_perf() {
   }
   if (delta[OCC2] > 0) {
     const double measured = ratio(delta[OCC2_ISS], delta[OCC2]);
-    std::printf("target issue-two(%s): measured %.1f%% of %u cycles, target %.1f%%, %s\n",
-                options_.name.c_str(), 100.0 * measured, delta[OCC2], 100.0 * TARGET_ISSUE_TWO,
-                verdict(measured >= TARGET_ISSUE_TWO));
+    char text[200];
+    std::snprintf(text, sizeof text,
+                  "target issue-two(%s): measured %.1f%% of %u cycles, target %.1f%%, %s",
+                  options_.name.c_str(), 100.0 * measured, delta[OCC2], 100.0 * TARGET_ISSUE_TWO,
+                  verdict(measured >= TARGET_ISSUE_TWO));
+    target_line(text, measured >= TARGET_ISSUE_TWO);
   } else {
     std::printf("target issue-two(%s): no cycle had two or more contexts occupied\n",
                 options_.name.c_str());
@@ -362,14 +402,18 @@ void Bench::report_targets() {
   if (!worst) {
     fail(nullptr, "latency target: no latency job arrived while every bulk context was busy");
     std::printf("target latency(%s): not measured, missed\n", options_.name.c_str());
+    ++targets_missed_;
     return;
   }
   const long long time  = static_cast<long long>(worst->done_cycle - worst->accept_cycle);
   const long long bound = 400 + 160LL * (worst->iterations + 1);
-  std::printf("target latency(%s): measured %lld cycles at %d iterations (worst of %d jobs), "
-              "target %lld, %s\n",
-              options_.name.c_str(), time, worst->iterations, count, bound,
-              verdict(time <= bound));
+  char text[200];
+  std::snprintf(text, sizeof text,
+                "target latency(%s): measured %lld cycles at %d iterations (worst of %d jobs, "
+                "%lld cycles to spare), target %lld, %s",
+                options_.name.c_str(), time, worst->iterations, count, -margin, bound,
+                verdict(time <= bound));
+  target_line(text, time <= bound);
 }
 
 // -----------------------------------------------------------------------------
@@ -406,5 +450,228 @@ void Bench::check_admission() {
     }
   }
 }
+
+}  // namespace tb
+
+namespace tb {
+
+// -----------------------------------------------------------------------------
+// Scheduling trace
+// -----------------------------------------------------------------------------
+// Admissions, loads and completions are seen at the ports. Pass starts,
+// charges, rounds and forfeits are read from public scheduler registers.
+#define QLD_SCHED(name) top_->rootp->qld_top__DOT__u_sched__DOT__##name
+#define QLD_SHARE(name) top_->rootp->qld_top__DOT__u_sched__DOT__u_share__DOT__##name
+
+void Bench::watch_schedule() {
+  const bool trace = options_.share_trace;
+
+  // admissions, finished loads and completions per context
+  for (int c = 0; c < build_.num_ctx; ++c) {
+    const int index = ctx_job_[c];
+    if (index != watch_job_[c]) {
+      if (watch_job_[c] >= 0 && trace) {
+        const Job& job = jobs_[watch_job_[c]];
+        std::printf("qld_sim: trace %llu done q%d ctx%d job %d after %d passes\n",
+                    static_cast<unsigned long long>(cycle_), job.queue, c, job.index,
+                    watch_passes_[c]);
+      }
+      if (index >= 0) {
+        const Job& job = jobs_[index];
+        ++trace_queue_[job.queue].admits;
+        if (trace) {
+          std::printf("qld_sim: trace %llu admit q%d ctx%d job %d\n",
+                      static_cast<unsigned long long>(cycle_), job.queue, c, job.index);
+        }
+      }
+      watch_job_[c]    = index;
+      watch_passes_[c] = 0;
+      watch_since_[c]  = cycle_;
+    }
+    if (index < 0) continue;
+    const Job& job    = jobs_[index];
+    const bool loaded = job.beats_sent == (job.sense + 1) * codes_[job.code_slot].cols;
+    ++trace_queue_[job.queue].held;
+    if (loaded) {
+      if (watch_since_[c] != 0 && trace) {
+        std::printf("qld_sim: trace %llu loaded q%d ctx%d in %llu cycles\n",
+                    static_cast<unsigned long long>(cycle_), job.queue, c,
+                    static_cast<unsigned long long>(cycle_ - watch_since_[c]));
+      }
+      watch_since_[c] = 0;
+      ++trace_queue_[job.queue].loaded;
+    }
+  }
+
+  for (int c = 0; c < build_.num_ctx; ++c) {
+    const int index = ctx_job_[c];
+    if (index < 0) {
+      watch_first_beat_[c] = 0;
+    } else if (watch_first_beat_[c] == 0 && jobs_[index].beats_sent > 0) {
+      watch_first_beat_[c] = cycle_;
+    }
+  }
+  for (int q = 0; q < options_.queues && options_.latency_phase_step > 0; ++q) {
+    if (outstanding_[q] > 0) phase_release_[q] = 0;
+  }
+
+  // charges, rounds and forfeits
+  if (QLD_SHARE(ev_issue_q)) ++trace_queue_[QLD_SHARE(ev_queue_q)].slots;
+  if (paused_job_ >= 0 && cycle_ < pause_end_) {
+    ++pause_cycles_;
+    pause_issue_ += QLD_SHARE(ev_issue_q) ? 1 : 0;
+    pause_abandons_ += QLD_SCHED(abandon_valid_i) ? 1 : 0;
+  }
+  if (QLD_SHARE(round_q)) {
+    ++watch_rounds_;
+    for (int q = 0; q < options_.queues; ++q) trace_queue_[q].rounds_owed += waiting_[q] > 0;
+  }
+  const uint32_t forfeit = QLD_SHARE(forfeit);
+  for (int q = 0; forfeit != 0 && q < build_.num_queues; ++q) {
+    if (!((forfeit >> q) & 1)) continue;
+    const int32_t amount = static_cast<int32_t>(QLD_SHARE(deficit_q)[q]);
+    trace_queue_[q].forfeit += static_cast<uint64_t>(amount);
+    if (trace) {
+      std::printf("qld_sim: trace %llu forfeit q%d %d slots\n",
+                  static_cast<unsigned long long>(cycle_), q, amount);
+    }
+  }
+
+  // pass starts, the command is {chase, ctx, gen, code, pass, f_src, s_take_b}
+  if (QLD_SCHED(abandon_valid_i)) {
+    ++abandons_;
+    if (trace) std::printf("qld_sim: trace %llu abandon\n", static_cast<unsigned long long>(cycle_));
+  }
+  if (!QLD_SCHED(pass_start_q)) return;
+  const uint32_t command = QLD_SCHED(pass_cmd_q);
+  const int ctx          = static_cast<int>((command >> 16) & 0x7);
+  const int pass         = static_cast<int>((command >> 3) & 0xFF);
+  const bool chase       = (command >> 19) & 1;
+  const int index        = ctx < build_.num_ctx ? ctx_job_[ctx] : -1;
+  const int queue        = index >= 0 ? jobs_[index].queue : -1;
+  if (queue >= 0) ++trace_queue_[queue].passes;
+  if (ctx < build_.num_ctx) ++watch_passes_[ctx];
+  if (trace) {
+    std::printf("qld_sim: trace %llu pass q%d ctx%d pass %d after %llu%s\n",
+                static_cast<unsigned long long>(cycle_), queue, ctx, pass,
+                static_cast<unsigned long long>(cycle_ - last_pass_start_), chase ? " chase" : "");
+  }
+  last_pass_start_ = cycle_;
+  last_pass_ctx_   = ctx;
+
+  // arrival phases: the next latency job is released a set time after a
+  // bulk pass start, one step later for every job
+  if (options_.latency_phase_step > 0 && index >= 0 && !jobs_[index].latency) {
+    const uint64_t pass_slots = static_cast<uint64_t>(code_slots_[jobs_[index].code_slot]);
+    for (int q = 0; q < options_.queues; ++q) {
+      if (!is_latency(q) || outstanding_[q] > 0 || cycle_ < release_[q] || phase_release_[q] != 0)
+        continue;
+      const uint64_t phase = static_cast<uint64_t>(phase_index_++) *
+                             static_cast<uint64_t>(options_.latency_phase_step) % pass_slots;
+      phase_release_[q] = cycle_ + phase;
+    }
+  }
+
+  // a latency job whose first beat is in starts at the next boundary
+  if (!options_.latency_boundary) return;
+  for (int c = 0; c < build_.num_ctx; ++c) {
+    const int waiting = ctx_job_[c];
+    if (waiting < 0 || !jobs_[waiting].latency || watch_first_beat_[c] == 0 ||
+        watch_passes_[c] != (c == ctx ? 1 : 0) || cycle_ < watch_first_beat_[c] + BOUNDARY_SLACK) {
+      continue;
+    }
+    if (c != ctx) {
+      char text[200];
+      std::snprintf(text, sizeof text,
+                    "latency job %d in context %d has had its first beat since cycle %llu, and a "
+                    "pass of context %d starts first",
+                    waiting, c, static_cast<unsigned long long>(watch_first_beat_[c]), ctx);
+      fail(&jobs_[waiting], text);
+      continue;
+    }
+    ++boundary_checked_;
+    const int held = static_cast<int>((QLD_SCHED(hold_tag_q) >> 4) & 0x7);
+    if (QLD_SCHED(hold_q) && held != c) ++boundary_with_hold_;
+  }
+}
+
+// A latency load stops once its chased pass has started and the load is past
+// pause_beat, at a segment boundary, and resumes pause_cycles later
+bool Bench::load_paused(const Load& load) {
+  if (!load.latency || options_.pause_beat <= 0 || load.plane != 0) return false;
+  if (pause_done_.size() < jobs_.size()) pause_done_.resize(jobs_.size(), false);
+  if (paused_job_ == load.job) {
+    if (cycle_ < pause_end_) return true;
+    paused_job_ = -1;
+    return false;
+  }
+  if (pause_done_[load.job] || load.beat < options_.pause_beat || watch_passes_[load.ctx] == 0) {
+    return false;
+  }
+  pause_done_[load.job] = true;
+  paused_job_           = load.job;
+  pause_end_            = cycle_ + options_.pause_cycles;
+  ++pauses_;
+  if (options_.share_trace) {
+    std::printf("qld_sim: trace %llu pause job %d ctx%d at beat %d\n",
+                static_cast<unsigned long long>(cycle_), load.job, load.ctx, load.beat);
+  }
+  return true;
+}
+
+// Summary of one fair-share window: contexts held and loaded on average, and
+// admissions, passes, slots and forfeits of each queue
+void Bench::trace_window(uint64_t start, uint64_t end) {
+  if (!options_.share_trace) return;
+  const double cycles = static_cast<double>(std::max<uint64_t>(end - start, 1));
+  std::printf("qld_sim: trace window %llu to %llu, %d rounds\n",
+              static_cast<unsigned long long>(start), static_cast<unsigned long long>(end),
+              watch_rounds_);
+  for (int q = 0; q < options_.queues; ++q) {
+    const QueueTrace& queue = trace_queue_[q];
+    std::printf("qld_sim: trace   q%-2d weight %3d held %.2f loaded %.2f admits %3d passes %4d "
+                "slots %6llu forfeit %llu\n",
+                q, options_.weights[q], queue.held / cycles, queue.loaded / cycles, queue.admits,
+                queue.passes, static_cast<unsigned long long>(queue.slots),
+                static_cast<unsigned long long>(queue.forfeit));
+  }
+  trace_queue_.fill(QueueTrace{});
+  watch_rounds_ = 0;
+}
+
+// Outcome of the directed latency cases
+void Bench::report_schedule() {
+  char text[240];
+  if (options_.pause_beat > 0) {
+    if (pauses_ == 0 || pause_abandons_ == 0) {
+      std::snprintf(text, sizeof text,
+                    "chase pause: %d latency loads paused, %d chased passes abandoned in a pause, "
+                    "the case did not arise",
+                    pauses_, pause_abandons_);
+      fail(nullptr, text);
+    }
+    const double rate = ratio(static_cast<uint32_t>(pause_issue_),
+                              static_cast<uint32_t>(std::max<uint64_t>(pause_cycles_, 1)));
+    std::snprintf(text, sizeof text,
+                  "target issue-pause(%s): measured %.1f%% of %llu cycles over %d paused latency "
+                  "loads (%d abandoned), target %.1f%%, %s",
+                  options_.name.c_str(), 100.0 * rate,
+                  static_cast<unsigned long long>(pause_cycles_), pauses_, pause_abandons_,
+                  100.0 * TARGET_ISSUE_TWO, verdict(rate >= TARGET_ISSUE_TWO));
+    target_line(text, rate >= TARGET_ISSUE_TWO);
+  }
+  if (options_.latency_boundary) {
+    std::printf("qld_sim: latency pass 0 at the next boundary %d times, %d of them with bank S "
+                "holding a bulk context\n",
+                boundary_checked_, boundary_with_hold_);
+    if (boundary_checked_ == 0 || boundary_with_hold_ == 0) {
+      fail(nullptr, "latency boundary: no latency pass 0 started while bank S held a bulk context");
+    }
+  }
+  if (abandons_ > 0) std::printf("qld_sim: %d chased passes abandoned\n", abandons_);
+}
+
+#undef QLD_SCHED
+#undef QLD_SHARE
 
 }  // namespace tb

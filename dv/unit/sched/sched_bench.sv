@@ -34,7 +34,7 @@ module sched_bench
   // Sizes
   // ---------------------------------------------------------------------------
   localparam int RESERVED = NUM_CTX - 1;
-  localparam int HISTORY = 16;
+  localparam int HISTORY = 32;
   localparam int MAX_REPORTS = 12;
   localparam int DRAIN_LIMIT = 60000;
   localparam int SETTLE = 64;
@@ -327,6 +327,7 @@ module sched_bench
   bit         hist_bulk_waiting [   HISTORY];
   bit         hist_ready_ctx    [   HISTORY] [   NUM_CTX];
   ctx_state_e hist_state        [   HISTORY] [   NUM_CTX];
+  int         hist_held_count   [   HISTORY] [NUM_QUEUES];
   int         pop_queue;
   bit         void_pending      [   NUM_CTX];
 
@@ -403,6 +404,34 @@ module sched_bench
     key = saturate(ref_deficit_hist[deficit_at][jobs[job].queue]);
     return (jobs[job].latency && ref_tokens_hist[token_at] >= code_slots[jobs[job].code] ?
         (longint'(1) << 20) : 0) + longint'(key);
+  endfunction
+
+  // Admission key of the specification: deficit per unit of weight, less
+  // 1,024 slots per unit of weight for each context held undecided
+  function automatic int admission_key(longint owed, int weight, int held);
+    longint recip;
+    longint scaled;
+    recip  = ((longint'(1) << 16) + weight / 2) / weight;
+    scaled = owed > 524287 ? 524287 : (owed < -524288 ? -524288 : owed);
+    return saturate(((scaled * recip) >>> 16) - ((held * recip) >>> 6));
+  endfunction
+
+  // Highest (or lowest) key over the deficit ages and held counts a pick may see
+  function automatic int admission_key_range(int q, bit highest);
+    int bound;
+    int k;
+    int d;
+    int held;
+    bound = highest ? KEY_MIN : KEY_MAX;
+    for (int age = 4; age <= NUM_QUEUES + 5; age++) begin
+      d = ref_deficit_hist[(cycle + HISTORY - age) % HISTORY][q];
+      for (int back = 2; back <= 3; back++) begin
+        held = hist_held_count[(cycle + HISTORY - back) % HISTORY][q];
+        k = admission_key(d, weights[q], held);
+        bound = highest ? (k > bound ? k : bound) : (k < bound ? k : bound);
+      end
+    end
+    return bound;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -630,18 +659,20 @@ module sched_bench
       end
     end
 
-    // Largest deficit first within the class
-    key = saturate(ref_deficit_hist[old4][popped]);
+    // Largest admission key first within the class. The quotient of a queue
+    // is refreshed once every NUM_QUEUES cycles, so only a candidate that is
+    // ahead for every deficit age in that span is surely ahead.
+    key = admission_key_range(popped, 1'b1);
     for (int q = 0; q < NUM_QUEUES; q++) begin
       if (q != popped && (jobs[job].latency ? hist_latency_ready[old2][q]
                                             : hist_bulk_ready[old2][q])) begin
-        check(saturate(ref_deficit_hist[old4][q]) <= key, $sformatf(
-              "queue %0d (deficit %0d) admitted ahead of queue %0d (deficit %0d)",
+        check(admission_key_range(q, 1'b0) <= key, $sformatf(
+              "queue %0d (admission key at most %0d) admitted ahead of queue %0d (key at least %0d)",
               popped,
               key,
               q,
-              saturate(
-                  ref_deficit_hist[old4][q]
+              admission_key_range(
+                  q, 1'b0
               )
               ));
       end
@@ -1319,10 +1350,15 @@ module sched_bench
     for (int q = 0; q < NUM_QUEUES; q++) begin
       hist_latency_ready[h][q] = head_valid[q] && is_latency(q) && latency_room;
       hist_bulk_ready[h][q]    = head_valid[q] && !is_latency(q) && shared_free;
+      hist_held_count[h][q]    = 0;
     end
     for (int c = 0; c < NUM_CTX; c++) begin
       hist_held[h][c] = urgent(c, (cycle + HISTORY - 2) % HISTORY) && awaiting(c);
       hist_state[h][c] = ctx_info[c].state;
+      if (ctx_info[c].state == CTX_LOADING || ctx_info[c].state == CTX_READY
+          || ctx_info[c].state == CTX_DECODING) begin
+        hist_held_count[h][int'(ctx_info[c].queue)]++;
+      end
       hist_ready_ctx[h][c] = ctx_info[c].state == CTX_READY && cycle > busy_until
           && ctx_job[c] >= 0 && jobs[ctx_job[c]].next_pass == 0 && !void_pending[c]
           && !(sq_active && sq_job == ctx_job[c]);
