@@ -447,8 +447,33 @@ A free context admits the head descriptor of an enabled queue. Latency-class
 queues come first. The highest context is reserved for latency-class jobs.
 Latency-class jobs may also take a shared context, but only while no bulk
 queue has a descriptor waiting, so latency work can never hold every context
-while bulk work waits. Bulk heads are admitted in order of deficit, largest
-first.
+while bulk work waits.
+
+Within a class, heads are admitted in order of an admission key, largest
+first, and equal keys go in round-robin order after the last admission. The
+key is the deficit of the queue per unit of weight, less 1,024 slots per unit
+of weight for every context that holds a job of the queue that is loading,
+ready or decoding. A queue is therefore given contexts in proportion to its
+weight as well as to the credit it is owed, and a heavy queue holds enough
+contexts to take its share. The key is defined in Table 14.
+
+.. table:: Table 14. Admission key of a queue
+
+   ======  ==================================================================
+   Term    Definition
+   ======  ==================================================================
+   R       round(65,536 / W), where W is the weight of the queue
+   D       Deficit of the queue, saturated to the range -524,288 to 524,287
+   N       Contexts holding a job of the queue that is loading, ready or
+           decoding
+   Key     floor(D x R / 65,536) - floor(N x R / 64), saturated to the range
+           -32,768 to 32,767
+   ======  ==================================================================
+
+The D term of each queue is refreshed once every NUM_QUEUES cycles, so an
+admission can see a deficit up to NUM_QUEUES + 5 cycles old. N is two or
+three cycles old, and the admission after another waits until the first one
+shows in N.
 
 8.2 Fair Share
 --------------
@@ -475,11 +500,57 @@ to BUCKET_DEPTH also fills the bucket to the new depth.
 
 A latency-class hard job may start pass 0 while its plane is still loading.
 Bulk jobs never chase, because a chased pass shares the one-port channel RAM
-with the loader and ends no earlier than a pass started after the load. A slot issues only
-once its block column has been written, and a bubble issues otherwise. A chased
-pass that issues 32 bubbles in a row is abandoned and run again from its first
-slot once the load is complete, so a paused sense source never holds the
-pipeline.
+with the loader and ends no earlier than a pass started after the load. A slot
+issues only once its block column has been written, and a bubble issues
+otherwise. A chased pass that has issued 32 bubbles in total is abandoned and
+run again from its first slot once the load is complete, so a paused or
+interleaved load costs the pipeline at most 32 idle cycles.
+
+The sense source must send the segments of a pending latency-class load ahead
+of those of other loads at every segment boundary. A source that interleaves
+them still gets every job decoded correctly, but the latency job is then not
+covered by the bound of section 8.5.
+
+8.4 Share Measurement
+---------------------
+
+The fair-share target holds for every backlogged queue in every window of
+20,000 cycles. A window is measured as follows.
+
+1. Windows are placed back to back. The first starts at a counter snapshot
+   taken after the block is programmed and before any queue is enabled. A
+   final window shorter than 20,000 cycles is not measured.
+2. A queue counts as backlogged in a window when, in every cycle of the
+   window, it has a descriptor that has been accepted and not yet admitted
+   (its sense request has not been sent). It counts as idle when it has no
+   job outstanding in any cycle of the window. A window in which a queue in
+   use is neither, or in which fewer than two queues are backlogged, is not
+   measured.
+3. The slots of a queue are the change of its PERF_CHARGED register between
+   the snapshots at the two ends of the window. The share of a backlogged
+   queue is its slots divided by the slots of all backlogged queues, and its
+   weight share is its weight divided by the sum of the weights of the
+   backlogged queues.
+4. The error of a backlogged queue is its share divided by its weight share,
+   minus one. The target is met when the error of every backlogged queue in
+   every measured window lies within -10% and +10%.
+
+Note that a queue of small weight is owed few passes in a window, and passes
+are charged whole over their 144 cycles, so its error can exceed 10% on pass
+and job granularity alone.
+
+8.5 Latency Bound
+-----------------
+
+A latency-class hard job that arrives while every bulk context runs must
+complete within 400 + 160 x (iterations + 1) cycles, counted from the
+acceptance of its descriptor to the status beat. The bound assumes two things
+of the surroundings. The sense source sends the segments of the latency load
+first at segment boundaries (section 8.3), and bulk passes are of the default
+code's 144 slots. A bulk code whose pass is longer than 144 slots adds the
+excess of its pass over 144 slots to the bound, because the latency job can
+wait for a whole bulk pass at its first boundary. The token bucket must hold
+at least one pass of the latency job's code when the job arrives.
 
 9. Reset
 ========

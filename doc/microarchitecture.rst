@@ -265,16 +265,17 @@ Table 5 gives the age of each input when a pick is made.
    Input                            Age at the pick
    ===============================  ====================================================
    Candidates (contexts, heads)     Current cycle for passes, one cycle for admission
-   Deficit                          Three cycles for passes, two for admission,
-                                    saturated to a 16-bit key
+   Deficit                          Three cycles for passes, saturated to a 16-bit key
+   Admission key, deficit term      Four to NUM_QUEUES + 5 cycles
+   Admission key, held contexts     Two cycles
    Token bucket level               Two cycles
    Last winner (round robin)        One cycle
    ===============================  ====================================================
 
 A context ranks by its latency class while the bucket holds at least the slot
 count of its code, then by the key of its queue, then in round-robin order after
-the last pass start. Queues rank by key, then in round-robin order after the
-last admission. The stage pick uses the context order.
+the last pass start. Queues rank by admission key, then in round-robin order
+after the last admission. The stage pick uses the context order.
 
 A latency-class context that ranks first by the bucket keeps the pipeline while
 its pass result is pending. No other pass starts in that time, and the context
@@ -284,7 +285,30 @@ latency job would wait a whole pass for each of its iterations. The pipeline
 idles for the 14-cycle turnaround of each such pass, and the bucket bounds how
 many there are.
 
-5.4 Token Bucket
+5.4 Admission Keys
+------------------
+
+Admission by deficit alone gave whole contexts to whichever queue was owed
+most at the moment a context freed. Pass picks keep the deficits of the
+backlogged queues close together, so that choice was close to random. A queue
+of weight 1 could then hold both bulk contexts of a small build for two whole
+jobs, and a queue of weight 3 could hold one context of three and be held to
+half of the pipeline by the self-loop turnaround. The admission key therefore
+counts the contexts a queue already holds and divides by the weight, as
+section 8.1 of the interface specification defines it.
+
+The quotient uses a constant table of round(65,536 / w) for every weight and
+the queue counter of the credit table. In the cycle a queue is selected, its
+deficit is saturated to 20 bits and registered with its reciprocal, and in the
+next cycle one 20 x 18 multiplier forms the deficit per unit of weight for that
+queue. The held term is the held count (at most NUM_CTX) times the stored
+reciprocal, shifted right by six bits, which is a few adders wide. It is
+formed every cycle from the live context table, subtracted and saturated to
+the 16-bit key, and registered. The order matrix is registered once more, so an admission reaches
+the pick two cycles after the context table changes, and qld_sched pauses
+admission for those cycles.
+
+5.5 Token Bucket
 ----------------
 
 The level is kept in 1/256 slot. Each cycle it gains BUCKET_RATE, is capped at
@@ -296,7 +320,7 @@ depth, and the bucket starts full once it is programmed. Without this a 4,096-sl
 bucket filling at half a slot per cycle would leave the first latency jobs after
 programming with no tokens for 8,192 cycles.
 
-5.5 Counters
+5.6 Counters
 ------------
 
 The counters and their snapshot registers are in qld_share. A PERF_CTRL write

@@ -230,8 +230,8 @@ TARGET_NAMES += latency-hard
 TARGET_BIN_latency-hard  := $(OBJ)/qld_sim
 TARGET_ARGS_latency-hard := --code r889.qct --queues 4 --latency-queues 3 --queue-jobs 16,16,24,50 \
                             --queue-rber 2e-2,2e-2,7.5e-3,4e-3 --queue-cap 60,60,60,20 \
-                            --latency-gap 200:2500 --bucket-rate 128 --bucket-depth 4096 \
-                            --latency-target --perf --name hard-bulk --seed 127
+                            --latency-gap 200:2500 --latency-phase 7 --bucket-rate 128 \
+                            --bucket-depth 4096 --latency-target --perf --name hard-bulk --seed 127
 
 # CI-sized versions of the target scenarios on the z64c3 build
 TOP_PENDING  :=
@@ -241,10 +241,48 @@ TOP_BIN_util         := $(TB_SIM_Z64C3)
 TOP_ARGS_util        := --code r889_z64.qct --rber 1e-2 --iter-cap 30 --queues 4 --frames 16 --perf \
                         --name ci --seed 131
 
+# Fair share on two bulk contexts, asserted. Queues outnumber the bulk
+# contexts in the first two, so whole jobs set the error there.
 TOP_NAMES    += share
 TOP_BIN_share        := $(TB_SIM_Z64C3)
 TOP_ARGS_share       := --code r889_z64.qct --rber 4e-3 --queues 4 --weights 4,2,1,1 \
-                        --queue-jobs 64,32,16,16 --share-window 20000 --name ci --seed 137
+                        --queue-jobs 64,32,16,16 --share-window 20000 --assert-targets --name ci \
+                        --seed 137
+
+TOP_NAMES    += share-two
+TOP_BIN_share-two    := $(TB_SIM_Z64C3)
+TOP_ARGS_share-two   := --code r889_z64.qct --rber 4e-3 --queues 2 --weights 3,1 --queue-jobs 72,24 \
+                        --share-window 20000 --assert-targets --name ci-two --seed 173
+
+TOP_NAMES    += share-even
+TOP_BIN_share-even   := $(TB_SIM_Z64C3)
+TOP_ARGS_share-even  := --code r889_z64.qct --rber 4e-3 --queues 2 --weights 1,1 --queue-jobs 48,48 \
+                        --share-window 20000 --assert-targets --name ci-even --seed 173
+
+# Chased latency loads: a 2,000-cycle pause in mid-pass, a latency job
+# arriving while two bulk contexts alternate through bank S, and latency
+# segments interleaved with a bulk load
+TOP_NAMES    += chase-pause
+TOP_BIN_chase-pause     := $(TB_SIM_Z64C3)
+TOP_ARGS_chase-pause    := --code r889_z64.qct --queues 3 --latency-queues 2 --queue-jobs 4,4,6 \
+                           --queue-rber 2e-2,2e-2,4e-3 --queue-cap 60,60,20 --latency-gap 300:1500 \
+                           --latency-pause 48:2000 --bucket-rate 128 --bucket-depth 4096 \
+                           --assert-targets --name pause --seed 157
+
+TOP_NAMES    += latency-boundary
+TOP_BIN_latency-boundary  := $(TB_SIM_Z64C3)
+TOP_ARGS_latency-boundary := --code r889_z64.qct --queues 3 --latency-queues 2 --queue-jobs 2,2,12 \
+                             --queue-rber 2e-2,2e-2,4e-3 --queue-cap 60,60,20 --latency-gap 200:2500 \
+                             --bucket-rate 128 --bucket-depth 4096 --latency-boundary \
+                             --latency-target --assert-targets --name boundary --seed 163
+
+TOP_NAMES    += latency-interleave
+TOP_BIN_latency-interleave  := $(TB_SIM_Z64C3)
+TOP_ARGS_latency-interleave := --code r889_z64.qct --queues 3 --latency-queues 2 \
+                               --queue-jobs 2,24,12 --queue-rber 2e-2,1e-3,4e-3 --queue-cap 60,20,20 \
+                               --queue-gap 0,0.5,0 --latency-gap 100:1200 --latency-interleave \
+                               --bucket-rate 128 --bucket-depth 4096 --perf --assert-targets \
+                               --name interleave --seed 167
 
 TOP_NAMES    += latency
 TOP_BIN_latency      := $(TB_SIM_Z64C3)

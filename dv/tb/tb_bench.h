@@ -484,6 +484,9 @@ class Bench {
   int pause_abandons_        = 0;
   int abandons_              = 0;
   std::array<uint64_t, 8> watch_first_beat_{};
+  std::array<int, 8> watch_beats_{};
+  std::array<bool, 8> watch_mixed_{};
+  int mixed_loads_           = 0;
   int boundary_checked_      = 0;
   int boundary_with_hold_    = 0;
   int phase_index_           = 0;

@@ -511,6 +511,24 @@ void Bench::watch_schedule() {
       watch_first_beat_[c] = cycle_;
     }
   }
+  // latency loads that shared the input with another load
+  int moved = -1;
+  for (int c = 0; c < build_.num_ctx; ++c) {
+    const int index = ctx_job_[c];
+    const int beats = index >= 0 ? jobs_[index].beats_sent : 0;
+    if (beats > watch_beats_[c]) moved = c;
+    if (index < 0 || beats < watch_beats_[c]) watch_mixed_[c] = false;
+    watch_beats_[c] = beats;
+  }
+  for (int c = 0; c < build_.num_ctx && moved >= 0; ++c) {
+    const int index = ctx_job_[c];
+    if (c == moved || index < 0 || !jobs_[index].latency || watch_mixed_[c]) continue;
+    const int total = (jobs_[index].sense + 1) * codes_[jobs_[index].code_slot].cols;
+    if (watch_beats_[c] > 0 && watch_beats_[c] < total) {
+      watch_mixed_[c] = true;
+      ++mixed_loads_;
+    }
+  }
   for (int q = 0; q < options_.queues && options_.latency_phase_step > 0; ++q) {
     if (outstanding_[q] > 0) phase_release_[q] = 0;
   }
@@ -667,6 +685,10 @@ void Bench::report_schedule() {
     if (boundary_checked_ == 0 || boundary_with_hold_ == 0) {
       fail(nullptr, "latency boundary: no latency pass 0 started while bank S held a bulk context");
     }
+  }
+  if (options_.latency_interleave) {
+    std::printf("qld_sim: %d latency loads interleaved with another load\n", mixed_loads_);
+    if (mixed_loads_ == 0) fail(nullptr, "latency interleave: no latency load met another load");
   }
   if (abandons_ > 0) std::printf("qld_sim: %d chased passes abandoned\n", abandons_);
 }
