@@ -8,7 +8,8 @@ Design Review Results
 The plan was reviewed before design work by working concrete cases through it.
 Every fault that was shown with a failing case is listed in Table 1 with its
 fix and the test or run that covers it. Rows 11 to 15 come from a second
-reading of the plan. A row whose cover is not yet built says so.
+reading of the plan, and rows 18 and 19 from the review of any-row lanes. A
+row whose cover is not yet built says so.
 
 .. table:: Table 1. Review findings
 
@@ -37,9 +38,11 @@ reading of the plan. A row whose cover is not yet built says so.
    6    A bulk packet or a long soft load delays a      High      Tagged segments of up to 16 beats on both       top-latency, make target-latency (hard
         latency job past its limit                                streams, latency work first at segment          bulk jobs, soft jobs not built yet)
                                                                   boundaries
-   7    Weight-1 queues of the team's run are owed      High      None. Slots are charged exactly and picks       top-share, make target-share. The miss
-        under four passes per window, so pass and                 follow the deficits, and the run reports the    is listed in the known issues
-        admission granularity alone exceed 10%                    real figures
+   7    Weight-1 queues of the team's run are owed      High      None for those queues. Slots are charged        top-share, top-share-two,
+        under four passes per window, so pass and                 exactly, picks follow the deficits, and         top-share-even, make target-share. The
+        admission granularity alone exceed 10%                    admission ranks queues by deficit per unit of   misses are listed in the known issues
+                                                                  weight less the contexts they hold, so a heavy
+                                                                  queue holds the contexts it needs
    8    "Occupied" is undefined, and a 16-cycle         High      Occupied runs from the first slot of the first  top-util, make target-util
         turnaround gives exactly 90% with one context             pass to the final decision. Turnaround at most
                                                                   14 cycles
@@ -54,13 +57,24 @@ reading of the plan. A row whose cover is not yet built says so.
    12   Latency queues take every shared context and    High      While a bulk queue has a waiting descriptor,    top-latency-admit, unit-sched
         bulk work is never admitted                               latency jobs are admitted only to the reserved
                                                                   context
-   13   A chased load pauses and the pipeline issues    High      A chased pass that issues 32 bubbles in a row   unit-sched (chase rules). A top-level
-        bubbles for every queue                                   is abandoned and rerun once the load            source pause test is not written yet
-                                                                  completes. Bulk jobs never chase
-   14   A latency pass 0 overrides the staged context   High      S is always drained after it takes B, so its    unit-cnu (drain after every take), unit-
-        while S holds that context's only state                   contents are saved before S is reused, and      sched (bank-S ownership)
-                                                                  every candidate obeys rule 3
+   13   A chased load pauses and the pipeline issues    High      A chased pass that has issued 32 bubbles in     unit-sched (chase rules),
+        bubbles for every queue                                   total is abandoned and rerun once the load      top-chase-pause (a 2,000-cycle pause in
+                                                                  completes. Bulk jobs never chase                mid-pass, issue rate over the pause)
+   14   A latency pass 0 overrides the staged context   High      S is always drained after it takes B, so its    unit-cnu (drain after every take),
+        while S holds that context's only state                   contents are saved before S is reused, and      unit-sched (bank-S ownership),
+                                                                  every candidate obeys rule 3                    top-latency-boundary (pass 0 at the next
+                                                                                                                  boundary with S holding a bulk context,
+                                                                                                                  latency bound)
    15   Row-to-lane mapping by row mod 4 cannot store   Medium    None yet. Listed in the known issues            unit-model (the compiler refuses such a
         every code of the specified limits (a weight-4                                                            column)
         column in rows 0, 4, 8 and 12)
+   18   Bulk contexts run a code of 296 slots a pass,   Medium    None without preemption. The latency bound      make target-latency on the default code.
+        so a latency job waits up to about 310 cycles             assumes bulk passes of 144 slots, and a longer  The rule for longer passes is stated,
+        for a boundary, against 158 in the budget                 bulk pass adds its excess (interface            not run
+                                                                  specification, section 8.5)
+   19   A latency load's segments alternate with a      Medium    A chased pass is abandoned after 32 bubbles in  top-latency-interleave with hard bulk
+        SOFT3 load's, so its chased pass 0 issues at              total. The sense source sends latency segments  loads, issue rate measured. Soft bulk
+        half rate and never sees 32 bubbles in a row              first, and the latency bound assumes it         loads are not built yet
+                                                                  (interface specification, sections 8.3 and
+                                                                  8.5)
    ===  ==============================================  ========  ==============================================  ========================================

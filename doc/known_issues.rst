@@ -34,13 +34,18 @@ that are not built yet are listed too, because the requirements ask for them.
                                                           need a cancel that names one transfer
    9    A failed chased load does not release its pass    Marking every column written on a failed load belongs to the sense
                                                           input checks of item 3
-   10   Fair share is outside 10% of the weight share in  Worst errors measured: 459% for weight-1 queue 15 in the team's
-        every share scenario                              run and 60.9% for two queues at weights 3:1 (make target-share),
-                                                          46.5% in top-share. Passes are picked whole and jobs admitted
-                                                          whole, so an owed queue often has no context that can start
-                                                          (design review row 7)
-   11   The latency bound is met with 15 cycles to spare  make target-latency measured 1,665 cycles at 7 iterations against
-                                                          1,680
+   10   Fair share misses 10% for queues that are owed    A job holds its context until it is decided, about nine passes at
+        few jobs a window (every queue of the team's      RBER 4e-3. Where queues outnumber the bulk contexts, a queue
+        run, the lighter queues of 4:2:1:1 and 8:4:2:1,   without a context is served nothing, so its error over a window is
+        and both share tests on two bulk contexts)        set by whole jobs (design review row 7). Table 2 gives every queue
+                                                          that misses
+   11   The latency bound depends on no restore running   make target-latency swept the arrival phase over a bulk pass in
+        in bank S at the boundary where a latency pass 0  steps of 7 cycles and measured 1,704 cycles at 8 iterations
+        goes first                                        against 1,840. Before restores were held back for a waiting
+                                                          latency pass 0 it measured 1,848, because a bulk restore still
+                                                          running at the boundary held the latency pass off for a whole bulk
+                                                          pass. A restore that starts before the latency job is admitted can
+                                                          still do that (found by reasoning, not seen in the sweep)
    12   Three scheduling rules were added after the       A latency context with tokens keeps the pipeline for its next
         design review and have had no independent review  passes, a BUCKET_DEPTH write fills the bucket, and bulk jobs never
                                                           chase (interface specification, sections 8.2 and 8.3)
@@ -57,7 +62,33 @@ that are not built yet are listed too, because the requirements ask for them.
                                                           configuration or a unit-by-unit layout is needed
    17   An APB read of the table of an enabled code slot  The sequencer grants table access only between slot fetches
         can wait up to one pass (about 257 cycles)
-   18   No top-level test pauses a chased load, and none  The chase abandon rule and the bank-S rule behind these cases are
-        sends a latency job while two bulk contexts       covered by unit-sched and unit-cnu only
-        alternate
+   18   No test interleaves a latency load with a soft    Soft sensing is not built (item 1), so top-latency-interleave uses
+        bulk load                                         hard bulk loads
    ===  ================================================  ==================================================================
+
+The share scenarios were measured as section 8.4 of the interface
+specification defines it, with the worst error of each queue over every
+measured window. Table 2 lists every queue outside 10%. Two queues at 3:1
+(make target-share-two, worst 7.1%) and two at 1:1 (top-share-even, worst
+1.2%) meet the target. Two further attempts changed the weight of a held
+context (512 and 2,048 slots) and ranked passes by deficit per unit of weight
+as well. Neither improved the worst queue of both four-queue scenarios, so the
+figures below are the best that were measured.
+
+.. table:: Table 2. Queues outside the fair-share target
+
+   =====================  =======  =================================================
+   Scenario               Build    Queue (weight): worst error
+   =====================  =======  =================================================
+   target-share-team      default  q0 (8): 69.9%, q1 (8): 76.6%, q2 (4): 33.4%,
+                                   q3 (4): 66.6%, q4 (1): 168.1%, q5 (1): 141.3%,
+                                   q6 (1): 141.3%, q7 (1): 193.1%, q8 (1): 141.2%,
+                                   q9 (1): 141.2%, q10 (1): 168.0%,
+                                   q11 (1): 168.0%, q12 (1): 168.0%,
+                                   q13 (1): 166.4%, q14 (1): 167.5%,
+                                   q15 (1): 194.3%
+   target-share-four      default  q1 (2): 14.3%, q2 (1): 25.5%, q3 (1): 26.4%
+   target-share-binary    default  q1 (4): 13.5%, q2 (2): 29.1%, q3 (1): 22.2%
+   top-share              z64c3    q1 (2): 10.3%, q2 (1): 30.5%, q3 (1): 46.6%
+   top-share-two          z64c3    q1 (1): 13.7%
+   =====================  =======  =================================================

@@ -285,6 +285,12 @@ latency job would wait a whole pass for each of its iterations. The pipeline
 idles for the 14-cycle turnaround of each such pass, and the bucket bounds how
 many there are.
 
+While a latency-class context with tokens waits to start pass 0 (loading or
+ready), no other context is staged, so no new restore starts in S. The
+latency pass needs S free to take B at the next boundary, and a restore begun
+late in a bulk pass runs past that boundary. The outgoing bulk context would
+then run again and hold the latency job off for a whole pass.
+
 5.4 Admission Keys
 ------------------
 

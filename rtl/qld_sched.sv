@@ -595,8 +595,15 @@ module qld_sched
   tag_t                    stage_tag;
   logic                    stage_in_s;
 
+  // Nothing is staged while a latency-class pass 0 waits with tokens. Its pass
+  // goes first at the next boundary and needs S free to take B, and a restore
+  // started now could still run at that boundary and hold it off a whole pass.
+  logic                    latency_first;
+
+  assign latency_first = |(urgent & (is_loading | is_ready) & ~inflight_q);
+
   for (genvar c = 0; c < NUM_CTX; c++) begin : g_stage
-    assign stage_cand[c] = is_decoding[c] && !inflight_q[c]
+    assign stage_cand[c] = is_decoding[c] && !inflight_q[c] && !latency_first
                            && !(b_valid_q && b_tag_q == ctx_q[c].tag);
   end
 

@@ -321,13 +321,13 @@ module qld_share
   logic signed [  SCALED_W-1:0]                  scaled_deficit;
   logic signed [  SCALED_W-1:0]                  div_deficit_q;
   logic        [   RECIP_W-1:0]                  div_recip_q;
-  logic signed [ PRODUCT_W:0]                    div_product;
-  logic        [NUM_QUEUES-1:0][   RECIP_W-1:0]  recip_q;
-  logic signed [NUM_QUEUES-1:0][  SCALED_W-1:0]  per_weight_q;
-  logic signed [NUM_QUEUES-1:0][     KEY_W-1:0]  adm_key_q;
-  logic signed [NUM_QUEUES-1:0][    SCALED_W:0]  adm_key;
+  logic signed [   PRODUCT_W:0]                  div_product;
+  logic        [NUM_QUEUES-1:0][    RECIP_W-1:0] recip_q;
+  logic signed [NUM_QUEUES-1:0][   SCALED_W-1:0] per_weight_q;
+  logic signed [NUM_QUEUES-1:0][      KEY_W-1:0] adm_key_q;
+  logic signed [NUM_QUEUES-1:0][     SCALED_W:0] adm_key;
   logic        [NUM_QUEUES-1:0][HELD_TERM_W-1:0] held_term;
-  logic        [    DEFICIT_W-1:0]               next_deficit;
+  logic        [ DEFICIT_W-1:0]                  next_deficit;
 
   always_comb begin
     next_deficit = '0;
@@ -370,8 +370,7 @@ module qld_share
   always_comb begin
     for (int q = 0; q < NUM_QUEUES; q++) begin
       held_term[q] = HELD_TERM_W'((HELD_TERM_W'(held[q]) * HELD_TERM_W'(recip_q[q])) >> HELD_SHIFT);
-      adm_key[q]   = {per_weight_q[q][SCALED_W-1], per_weight_q[q]}
-                     - (SCALED_W + 1)'(held_term[q]);
+      adm_key[q] = {per_weight_q[q][SCALED_W-1], per_weight_q[q]} - (SCALED_W + 1)'(held_term[q]);
     end
   end
 
