@@ -463,7 +463,6 @@ class Bench {
     uint64_t forfeit = 0;
     int admits       = 0;
     int passes       = 0;
-    int rounds_owed  = 0;
   };
   std::array<QueueTrace, MAX_QUEUES> trace_queue_{};
   std::array<int, 8> watch_job_{};
@@ -472,7 +471,6 @@ class Bench {
   int watch_rounds_          = 0;
   uint64_t watch_window_     = 0;
   uint64_t last_pass_start_  = 0;
-  int last_pass_ctx_         = -1;
 
   // directed latency cases
   std::vector<bool> pause_done_;

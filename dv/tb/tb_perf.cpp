@@ -540,10 +540,7 @@ void Bench::watch_schedule() {
     pause_issue_ += QLD_SHARE(ev_issue_q) ? 1 : 0;
     pause_abandons_ += QLD_SCHED(abandon_valid_i) ? 1 : 0;
   }
-  if (QLD_SHARE(round_q)) {
-    ++watch_rounds_;
-    for (int q = 0; q < options_.queues; ++q) trace_queue_[q].rounds_owed += waiting_[q] > 0;
-  }
+  if (QLD_SHARE(round_q)) ++watch_rounds_;
   const uint32_t forfeit = QLD_SHARE(forfeit);
   for (int q = 0; forfeit != 0 && q < build_.num_queues; ++q) {
     if (!((forfeit >> q) & 1)) continue;
@@ -575,7 +572,6 @@ void Bench::watch_schedule() {
                 static_cast<unsigned long long>(cycle_ - last_pass_start_), chase ? " chase" : "");
   }
   last_pass_start_ = cycle_;
-  last_pass_ctx_   = ctx;
 
   // arrival phases: the next latency job is released a set time after a
   // bulk pass start, one step later for every job
@@ -653,8 +649,6 @@ void Bench::trace_window(uint64_t start, uint64_t end) {
                 queue.passes, static_cast<unsigned long long>(queue.slots),
                 static_cast<unsigned long long>(queue.forfeit));
   }
-  trace_queue_.fill(QueueTrace{});
-  watch_rounds_ = 0;
 }
 
 // Outcome of the directed latency cases
