@@ -514,7 +514,7 @@ covered by the bound of section 8.5.
 8.4 Share Measurement
 ---------------------
 
-The fair-share target holds for every backlogged queue in every window of
+The fair-share target applies to every backlogged queue in every window of
 20,000 cycles. A window is measured as follows.
 
 1. Windows are placed back to back. The first starts at a counter snapshot
