@@ -62,8 +62,10 @@ that are not built yet are listed too, because the requirements ask for them.
                                                           configuration or a unit-by-unit layout is needed
    17   An APB read of the table of an enabled code slot  The sequencer grants table access only between slot fetches
         can wait up to one pass (about 257 cycles)
-   18   No test interleaves a latency load with a soft    Soft sensing is not built (item 1), so top-latency-interleave uses
-        bulk load                                         hard bulk loads
+   18   No test interleaves a latency load with a soft    Soft sensing is not built (item 1). top-latency-interleave uses
+        bulk load                                         hard bulk loads, and top-latency-interleave-soft (SOFT3 bulk
+                                                          loads) is defined but not run in make test until soft sensing
+                                                          lands
    ===  ================================================  ==================================================================
 
 The share scenarios were measured as section 8.4 of the interface

@@ -291,6 +291,16 @@ TOP_ARGS_latency     := --code r889_z64.qct --queues 3 --latency-queues 2 --queu
                         --bucket-rate 128 --bucket-depth 4096 --latency-target --perf --name ci \
                         --seed 139
 
+# The interleave case with SOFT3 bulk loads waits for soft sensing
+TOP_PENDING  += latency-interleave-soft
+TOP_BIN_latency-interleave-soft  := $(TB_SIM_Z64C3)
+TOP_ARGS_latency-interleave-soft := --code r889_z64.qct --queues 3 --latency-queues 2 \
+                                    --queue-jobs 2,24,12 --queue-sense hard,soft3,hard \
+                                    --queue-rber 2e-2,1e-3,4e-3 --queue-cap 60,20,20 \
+                                    --latency-gap 100:1200 --latency-interleave --bucket-rate 128 \
+                                    --bucket-depth 4096 --perf --assert-targets \
+                                    --name interleave-soft --seed 167
+
 define target_rule
 .PHONY: target-$(1)
 target-$(1): $$(TARGET_BIN_$(1))

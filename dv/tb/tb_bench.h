@@ -148,6 +148,7 @@ struct Options {
   bool latency_interleave = false;
   int latency_phase_step  = 0;
   bool latency_boundary   = false;
+  std::vector<int> queue_sense;
 };
 
 bool parse_options(int argc, char** argv, Options& options, std::string& error);

@@ -151,6 +151,7 @@ void Bench::make_jobs() {
     job.id        = static_cast<uint16_t>(rng.below(65536));
     job.code_slot = codes_.size() > 1 ? static_cast<int>(rng.below(2)) : 0;
     job.sense     = options_.sense == SENSE_MIX ? static_cast<int>(rng.below(4)) : options_.sense;
+    if (!options_.queue_sense.empty()) job.sense = options_.queue_sense[job.queue];
     job.llr_tbl   = static_cast<int>(rng.below(options_.tables));
     job.iter_cap  = queue_cap(job.queue);
     job.rber      = queue_rber(job.queue);

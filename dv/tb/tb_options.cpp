@@ -146,6 +146,13 @@ bool schedule_option(const std::string& name, const std::string& value, Options&
   } else if (name == "--latency-phase") {
     ok = to_long(value, number) && number >= 1 && number <= 1000;
     options.latency_phase_step = static_cast<int>(number);
+  } else if (name == "--queue-sense") {
+    options.queue_sense.clear();
+    for (const std::string& item : split(value, ',')) {
+      int sense = 0;
+      ok        = ok && parse_sense(item, sense) && sense != SENSE_MIX;
+      options.queue_sense.push_back(sense);
+    }
   } else {
     return false;
   }
@@ -210,7 +217,8 @@ void print_usage() {
       "                          start (k counts the jobs), sweeping the arrival phase\n"
       "  --latency-boundary      a latency job's pass 0 must be the first pass started\n"
       "                          after its first beat, and bank S must hold a bulk context\n"
-      "                          at some of those starts\n");
+      "                          at some of those starts\n"
+      "  --queue-sense LIST      sense mode of each queue's jobs (hard, soft1, soft2, soft3)\n");
 }
 
 bool parse_options(int argc, char** argv, Options& options, std::string& error) {
@@ -443,6 +451,11 @@ bool parse_options(int argc, char** argv, Options& options, std::string& error) 
   if ((options.pause_beat > 0 || options.latency_phase_step > 0 || options.latency_boundary) &&
       options.latency_queues.empty()) {
     error = "--latency-pause, --latency-phase and --latency-boundary need --latency-queues";
+    return false;
+  }
+  if (!options.queue_sense.empty() && static_cast<int>(options.queue_sense.size()) != options.queues) {
+    error = "--queue-sense lists " + std::to_string(options.queue_sense.size()) +
+            " queues, --queues is " + std::to_string(options.queues);
     return false;
   }
   if (options.latency_phase_step > 0 && options.latency_gap_max == 0) {
