@@ -73,8 +73,8 @@ row whose cover is not yet built says so.
         for a boundary, against 158 in the budget                 bulk pass adds its excess (interface            not run
                                                                   specification, section 8.5)
    19   A latency load's segments alternate with a      Medium    A chased pass is abandoned after 32 bubbles in  top-latency-interleave with hard bulk
-        SOFT3 load's, so its chased pass 0 issues at              total. The sense source sends latency segments  loads, issue rate measured. Soft bulk
-        half rate and never sees 32 bubbles in a row              first, and the latency bound assumes it         loads are not built yet
-                                                                  (interface specification, sections 8.3 and
+        SOFT3 load's, so its chased pass 0 issues at              total. The sense source sends latency segments  loads, issue rate measured.
+        half rate and never sees 32 bubbles in a row              first, and the latency bound assumes it         top-latency-interleave-soft (SOFT3 bulk
+                                                                  (interface specification, sections 8.3 and      loads) waits for soft sensing
                                                                   8.5)
    ===  ==============================================  ========  ==============================================  ========================================
