@@ -517,9 +517,12 @@ covered by the bound of section 8.5.
 The fair-share target applies to every backlogged queue in every window of
 20,000 cycles. A window is measured as follows.
 
-1. Windows are placed back to back. The first starts at a counter snapshot
-   taken after the block is programmed and before any queue is enabled. A
-   final window shorter than 20,000 cycles is not measured.
+1. Windows are placed back to back, with counter snapshots requested every
+   20,000 cycles. The first window starts at a snapshot taken after the block
+   is programmed and before any queue is enabled. The APB write that takes a
+   snapshot can wait behind another access, so a window may be up to 16
+   cycles longer or shorter. A final window more than 16 cycles short is not
+   measured.
 2. A queue counts as backlogged in a window when, in every cycle of the
    window, it has a descriptor that has been accepted and not yet admitted
    (its sense request has not been sent). It counts as idle when it has no

@@ -583,7 +583,9 @@ int Bench::run() {
                    static_cast<uint64_t>(options_.frames) *
                        ((cap + 1) * 400 + 2000 + options_.latency_gap_max);
     }
-    next_snapshot_ = cycle_ + options_.share_window;
+    // share windows run back to back from the snapshot taken before the queues
+    // were enabled
+    next_snapshot_ = (snapshots_ > 0 ? first_snapshot_.cycle : cycle_) + options_.share_window;
     while (completed_ < options_.frames && !stopped()) {
       if (next_reset_ < options_.reset_at.size() && !background_busy_ && background_.empty() &&
           cycle_ - start >= options_.reset_at[next_reset_]) {

@@ -77,6 +77,10 @@ constexpr uint64_t ADMIT_SLACK      = 32;
 constexpr int FULL_HOLD_CYCLES = 200;
 constexpr int FULL_OTHERS      = 8;
 
+// Cycles an APB write that takes a counter snapshot may wait behind another
+// background access
+constexpr uint64_t SNAPSHOT_SLACK = 16;
+
 // Directed latency cases: cycles from a latency job's first beat to the first
 // pick that may take its chase
 constexpr uint64_t BOUNDARY_SLACK = 8;

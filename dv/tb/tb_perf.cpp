@@ -250,11 +250,11 @@ void Bench::report_share() {
                   static_cast<unsigned long long>(window.start),
                   static_cast<unsigned long long>(window.cycles), window.slots);
     line = head;
-    if (window.cycles < options_.share_window || window.mixed || backlogged < 2 ||
-        window.slots == 0) {
-      line += window.cycles < options_.share_window ? "  short, not measured"
-              : window.mixed                        ? "  backlog changed, not measured"
-                                                    : "  under two queues backlogged";
+    const bool short_window = window.cycles + SNAPSHOT_SLACK < options_.share_window;
+    if (short_window || window.mixed || backlogged < 2 || window.slots == 0) {
+      line += short_window   ? "  short, not measured"
+              : window.mixed ? "  backlog changed, not measured"
+                             : "  under two queues backlogged";
       std::printf("%s\n", line.c_str());
       continue;
     }
