@@ -127,6 +127,7 @@ module qld_share
     end
   end
 
+  // Contexts held undecided per queue
   logic [NUM_QUEUES-1:0][HELD_W-1:0] held;
 
   always_comb begin
@@ -317,7 +318,7 @@ module qld_share
   // unit of weight for each context it holds undecided, so a queue is admitted
   // in proportion to its weight and not only to what it is owed. The quotient
   // is refreshed for one queue a cycle behind the credit counter, while the
-  // held term uses the live count, so a new admission shows in the key at once.
+  // held term uses the live count, so a new admission shows in the next key.
   logic signed [  SCALED_W-1:0]                  scaled_deficit;
   logic signed [  SCALED_W-1:0]                  div_deficit_q;
   logic        [   RECIP_W-1:0]                  div_recip_q;
