@@ -71,26 +71,26 @@ that are not built yet are listed too, because the requirements ask for them.
 The share scenarios were measured as section 8.4 of the interface
 specification defines it, with the worst error of each queue over every
 measured window. Table 2 lists every queue outside 10%. Two queues at 3:1
-(make target-share-two, worst 7.1%) and two at 1:1 (top-share-even, worst
-1.2%) meet the target. Two further attempts changed the weight of a held
-context (512 and 2,048 slots) and ranked passes by deficit per unit of weight
-as well. Neither improved the worst queue of both four-queue scenarios, so the
-figures below are the best that were measured.
+(make target-share-two, worst 3.4%) and two at 1:1 (top-share-even, worst
+1.2%) meet the target. Two further attempts counted a held context as 512 or
+2,048 slots, and ranked passes by deficit per unit of weight as well. Each
+made the worst queue of 4:2:1:1 or of 8:4:2:1 worse, so the design keeps the
+rule of section 8.1 and the figures below are its best.
 
 .. table:: Table 2. Queues outside the fair-share target
 
    =====================  =======  =================================================
    Scenario               Build    Queue (weight): worst error
    =====================  =======  =================================================
-   target-share-team      default  q0 (8): 69.9%, q1 (8): 76.6%, q2 (4): 33.4%,
-                                   q3 (4): 66.6%, q4 (1): 168.1%, q5 (1): 141.3%,
-                                   q6 (1): 141.3%, q7 (1): 193.1%, q8 (1): 141.2%,
-                                   q9 (1): 141.2%, q10 (1): 168.0%,
-                                   q11 (1): 168.0%, q12 (1): 168.0%,
-                                   q13 (1): 166.4%, q14 (1): 167.5%,
-                                   q15 (1): 194.3%
-   target-share-four      default  q1 (2): 14.3%, q2 (1): 25.5%, q3 (1): 26.4%
-   target-share-binary    default  q1 (4): 13.5%, q2 (2): 29.1%, q3 (1): 22.2%
-   top-share              z64c3    q1 (2): 10.3%, q2 (1): 30.5%, q3 (1): 46.6%
-   top-share-two          z64c3    q1 (1): 13.7%
+   target-share-team      default  q0 (8): 69.6%, q1 (8): 76.4%, q2 (4): 33.4%,
+                                   q3 (4): 66.5%, q4 (1): 168.1%, q5 (1): 143.0%,
+                                   q6 (1): 143.0%, q7 (1): 193.2%, q8 (1): 143.0%,
+                                   q9 (1): 143.0%, q10 (1): 170.0%,
+                                   q11 (1): 170.0%, q12 (1): 170.0%,
+                                   q13 (1): 166.5%, q14 (1): 167.5%,
+                                   q15 (1): 190.8%
+   target-share-four      default  q1 (2): 14.1%, q2 (1): 29.1%, q3 (1): 29.4%
+   target-share-binary    default  q1 (4): 13.5%, q2 (2): 27.6%, q3 (1): 22.2%
+   top-share              z64c3    q2 (1): 30.5%, q3 (1): 46.6%
+   top-share-two          z64c3    q1 (1): 13.0%
    =====================  =======  =================================================
