@@ -72,10 +72,11 @@ The share scenarios were measured as section 8.4 of the interface
 specification defines it, with the worst error of each queue over every
 measured window. Table 2 lists every queue outside 10%. Two queues at 3:1
 (make target-share-two, worst 3.4%) and two at 1:1 (top-share-even, worst
-1.2%) meet the target. Two further attempts counted a held context as 512 or
-2,048 slots, and ranked passes by deficit per unit of weight as well. Each
-made the worst queue of 4:2:1:1 or of 8:4:2:1 worse, so the design keeps the
-rule of section 8.1 and the figures below are its best.
+1.2%) meet the target. Further attempts counted a held context as 512 or
+2,048 slots, counted the job being admitted as held too, or ranked passes by
+deficit per unit of weight. Each made the worst queue of 3:1, 4:2:1:1 or
+8:4:2:1 worse, so the design keeps the rule of section 8.1 and the figures
+below are its best.
 
 .. table:: Table 2. Queues outside the fair-share target
 
