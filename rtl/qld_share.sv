@@ -15,11 +15,11 @@ module qld_share
 
     // Configuration (weights, code slot sizes, quantum and bucket)
     input queue_cfg_t [NUM_QUEUES-1:0] queue_cfg_i,
-    // Only the slot count of a code slot is used here
+    // Only the slot counts, quantum and bucket settings are used here
     /* verilator lint_off UNUSEDSIGNAL */
     input code_cfg_t  [CODE_SLOTS-1:0] code_cfg_i,
-    /* verilator lint_on UNUSEDSIGNAL */
     input sched_cfg_t                  sched_cfg_i,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // Contexts, queue heads and the issued slot (state, queue, class, code and tag)
     /* verilator lint_off UNUSEDSIGNAL */
