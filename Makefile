@@ -61,7 +61,8 @@ elab-%:
 # -----------------------------------------------------------------------------
 # Tests
 # -----------------------------------------------------------------------------
-# The harness builds are made in parallel first, then every test runs in turn
+# The harness builds are made in parallel first, then the tests run JOBS at a
+# time
 test:
 	$(MAKE) --no-print-directory -j$(JOBS) sim-all
-	bash dv/run_tests.sh $(UNIT_TESTS) $(TOP_TESTS)
+	TEST_JOBS=$(JOBS) bash dv/run_tests.sh $(UNIT_TESTS) $(TOP_TESTS)

@@ -140,8 +140,11 @@ leave in sequence order whatever their results.
 -----------------
 
 For every admitted job the block raises one sense request. The request carries
-the load tag that every beat of the job must carry back. Its layout is given in
-Table 4.
+the load tag that every beat of the job must carry back. The generation of a
+context's load is one more (modulo 16) than that of its previous load, so two
+loads of one context in a row never share a tag. A job that completes without
+a load (section 9.1) leaves the generation unchanged. The layout of the
+request is given in Table 4.
 
 .. table:: Table 4. Sense request (sense_req_t)
 

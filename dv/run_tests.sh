@@ -7,12 +7,8 @@ cd "$(dirname "$0")/.."
 
 known_file=dv/tests/known_failures.txt
 log_dir=${OBJ:-obj}/test_logs
+parallel=${TEST_JOBS:-1}
 mkdir -p "$log_dir"
-
-passed=0
-failed=0
-known=0
-failed_names=()
 
 # Known failures
 declare -A known_reason
@@ -24,15 +20,35 @@ if [[ -f $known_file ]]; then
   done < "$known_file"
 fi
 
-for target in "$@"; do
-  log="$log_dir/$target.log"
+# One test, its status and time written beside its log
+run_one() {
+  local target=$1
+  local log="$log_dir/$target.log"
+  local start
   start=$(date +%s)
   if make --no-print-directory "$target" > "$log" 2>&1; then
-    status=pass
+    echo "pass $(( $(date +%s) - start ))" > "$log.status"
   else
-    status=fail
+    echo "fail $(( $(date +%s) - start ))" > "$log.status"
   fi
-  seconds=$(( $(date +%s) - start ))
+}
+
+# Tests run TEST_JOBS at a time, then report in the order given
+for target in "$@"; do
+  rm -f "$log_dir/$target.log.status"
+  while (( $(jobs -rp | wc -l) >= parallel )); do
+    wait -n
+  done
+  run_one "$target" &
+done
+wait
+
+passed=0
+failed=0
+known=0
+for target in "$@"; do
+  log="$log_dir/$target.log"
+  read -r status seconds < "$log.status" || { status=fail; seconds=0; }
 
   if [[ $status == pass ]]; then
     passed=$((passed + 1))
@@ -46,7 +62,6 @@ for target in "$@"; do
     echo "KNOWN $target (${seconds}s):${known_reason[$target]}"
   else
     failed=$((failed + 1))
-    failed_names+=("$target")
     echo "FAIL  $target (${seconds}s), log $log"
     tail -n 30 "$log" | sed 's/^/      /'
   fi

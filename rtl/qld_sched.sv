@@ -412,12 +412,21 @@ module qld_sched
     end
   end
 
+  // Record-only admissions
+  logic    adm_record_q;
+  reason_e adm_reason_q;
+  logic    adm_abort;
+  logic    adm_record;
+  reason_e adm_reason;
+
+  // A record-only admission keeps the generation, so the next load of the
+  // context always differs from its previous load however many records pass.
   always_comb begin
     adm_tag = '0;
     for (int c = 0; c < NUM_CTX; c++) begin
       if (adm_ctx_q == CTX_W'(c)) begin
         adm_tag.ctx = CTX_W'(c);
-        adm_tag.gen = ctx_q[c].tag.gen + 1'b1;
+        adm_tag.gen = ctx_q[c].tag.gen + GEN_W'(!adm_record);
       end
     end
   end
@@ -425,13 +434,6 @@ module qld_sched
   for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_pop
     assign head_pop_o[q] = adm_pend_q && (adm_queue_q == QUEUE_W'(q));
   end
-
-  // Record-only admissions
-  logic    adm_record_q;
-  reason_e adm_reason_q;
-  logic    adm_abort;
-  logic    adm_record;
-  reason_e adm_reason;
 
   // A head with a reason, or one whose queue is aborted in the cycle of its
   // pick or its admission, takes a context straight to DONE. The head can
