@@ -24,8 +24,8 @@ circulants, one per lane. Table 1 lists the units.
    qld_sched_stall   Stall stop state of every context
    qld_share         Queue deficits, rounds, pick order, token bucket, credit
                      totals and performance counters
-   qld_llrmap        Sense beats to channel LLR words, per-context table copies,
-                     load progress
+   qld_llrmap        Sense beat checks, load timers and load ends, soft-plane
+                     merge requests, per-context table copies, load progress
    qld_seq           Code-table RAMs, slot fetch and issue, chase check, bank F
                      load strobe
    qld_cnu           Banks F, B and S, c2v generation, accumulation, sign writes,
@@ -338,9 +338,21 @@ below keep every move safe.
    s_take_b when that state is still needed, and starts only when S will be
    free at the take. S is free when it holds nothing, holds a state that its
    save RAM also holds, or is taken into F by this pass.
-4. The end of a job cancels the drain or restore that names it
-   (s_cancel_drain_i or s_cancel_restore_i) and clears S if S names it. A
-   context is freed only when no slot in flight carries its tag.
+4. The end of a job, at a decision, at a failed or aborted load or at once by
+   queue abort, cancels the transfer that names it. s_cancel_drain_o stops a
+   drain of its state and s_cancel_restore_o a restore of it, and the other
+   transfer runs on. S is cleared if it holds the job's state, and bank B is
+   marked empty if its newest pass was the job's. A context is freed only when
+   its status beat has left, its last pass has returned its result, and no
+   pending take, transfer, held copy or cancel names its job.
+
+The bank state lives in qld_sched_bank. It keeps one more flag beside the
+states above. A restore may start while a drain runs, and the restored chunks
+then enter the chain behind the drained ones. If that restore is cancelled,
+the drain still completes and fills the save RAM, but the chain no longer
+holds a clean copy, so S is not marked as holding the drained state. A restore
+starts only in a cycle with no pass start, pass result, take, abort or load
+end, because each of these can end a job and cancel a transfer.
 
 5. Fair Share
 =============
@@ -390,16 +402,17 @@ Table 6 gives the age of each input when a pick is made.
    Input                            Age at the pick
    ===============================  ====================================================
    Candidates (contexts, heads)     Current cycle for passes, one cycle for admission
-   Deficit                          Three cycles for passes, two for admission,
-                                    saturated to a 16-bit key
+   Deficit                          Three cycles for passes, saturated to a 16-bit key
+   Admission key, deficit term      Four to NUM_QUEUES + 5 cycles
+   Admission key, held contexts     Two cycles
    Token bucket level               Two cycles
    Last winner (round robin)        One cycle
    ===============================  ====================================================
 
 A context ranks by its latency class while the bucket holds at least the slot
 count of its code, then by the key of its queue, then in round-robin order after
-the last pass start. Queues rank by key, then in round-robin order after the
-last admission. The stage pick uses the context order.
+the last pass start. Queues rank by admission key, then in round-robin order
+after the last admission. The stage pick uses the context order.
 
 A latency-class context that ranks first by the bucket keeps the pipeline while
 its pass result is pending. No other pass starts in that time, and the context
@@ -409,7 +422,36 @@ latency job would wait a whole pass for each of its iterations. The pipeline
 idles for the 14-cycle turnaround of each such pass, and the bucket bounds how
 many there are.
 
-5.4 Token Bucket
+While a latency-class context with tokens waits to start pass 0 (loading or
+ready), no other context is staged, so no new restore starts in S. The
+latency pass needs S free to take B at the next boundary, and a restore begun
+late in a bulk pass runs past that boundary. The outgoing bulk context would
+then run again and hold the latency job off for a whole pass.
+
+5.4 Admission Keys
+------------------
+
+Admission by deficit alone gave whole contexts to whichever queue was owed
+most at the moment a context freed. Pass picks keep the deficits of the
+backlogged queues close together, so that choice was close to random. A queue
+of weight 1 could then hold both bulk contexts of a small build for two whole
+jobs, and a queue of weight 3 could hold one context of three and be held to
+half of the pipeline by the self-loop turnaround. The admission key therefore
+counts the contexts a queue already holds and divides by the weight, as
+section 8.1 of the interface specification defines it.
+
+The quotient uses a constant table of round(65,536 / w) for every weight and
+the queue counter of the credit table. In the cycle a queue is selected, its
+deficit is saturated to 20 bits and registered with its reciprocal, and in the
+next cycle one 20 x 18 multiplier forms the deficit per unit of weight for that
+queue. The held term is the held count (at most NUM_CTX) times the stored
+reciprocal, shifted right by six bits, which is a few adders wide. It is
+formed every cycle from the live context table, subtracted and saturated to
+the 16-bit key, and registered. The order matrix is registered once more, so an admission reaches
+the pick two cycles after the context table changes, and qld_sched pauses
+admission for those cycles.
+
+5.5 Token Bucket
 ----------------
 
 The level is kept in 1/256 slot. Each cycle it gains BUCKET_RATE, is capped at
@@ -421,7 +463,7 @@ depth, and the bucket starts full once it is programmed. Without this a 4,096-sl
 bucket filling at half a slot per cycle would leave the first latency jobs after
 programming with no tokens for 8,192 cycles.
 
-5.5 Counters
+5.6 Counters
 ------------
 
 The counters and their snapshot registers are in qld_share. A PERF_CTRL write
@@ -441,9 +483,15 @@ given up clears the flag.
 6.1 Load Progress
 -----------------
 
-qld_llrmap counts the plane 0 beats of each context that are written in column
-order and drives the count on load_cols_o. The count returns to zero when the
-context is admitted. A beat out of order does not advance it.
+qld_llrmap drives on load_cols_o, for every context, the number of block
+columns whose final LLRs are written. The final plane is plane 0 of a hard
+load and the last plane of a soft load. A clean load writes its columns in
+order, so the count is also the first column not yet written. It returns to
+zero at admission. A plain write counts from the cycle after it is made, and a
+mapping merge one cycle later, once its write-back is done (section 9.3). When
+a load fails a check or times out, the count is set to cols of its code at
+once, so a pass that chases it runs out, and the scheduler discards its
+result when the job ends.
 
 6.2 Issue Check
 ---------------
@@ -458,12 +506,13 @@ The queue refills at one slot a cycle after a stall. The slots of a split
 column share one column and the count never falls during a chase, so the later
 slots follow the first in consecutive cycles (a_column_back_to_back).
 
-When the loader write and the decoder read meet on the channel RAM of one
-context, qld_ctxmem gives the read the port and the loader holds its beat for a
-cycle. Every column of a chased load takes one write cycle of that port and one
-read cycle for each of its slots, so a chase that keeps up with its load issues
-at most one column every two cycles. A chase therefore ends no earlier than a pass started after the
-load, and its gain is the pipeline slot it claims at the boundary.
+When the loader write and the decoder read meet on one channel RAM bank of a
+context, qld_ctxmem gives the read the bank and the loader holds its beat for a
+cycle. The banks hold even and odd columns (section 9.3), so a chase that keeps
+up with its load reads one bank while the loader writes the other. A chase
+still ends no earlier than a pass started after the load, because it cannot
+overtake the sense stream, and its gain is the pipeline slot it claims at the
+boundary.
 
 6.3 Giving Up
 -------------
@@ -557,9 +606,9 @@ A pass result ends its job when the syndrome weight is 0, when the pass index
 equals iter_cap, when the stall rule holds, or when the job's queue has been
 aborted. The first three give CORRECTED, UNCORRECTABLE and STALLED in that
 order, and an abort overrides all three with ABORTED. qld_sched_stall keeps
-the stall state of Table 7 for every context.
+the stall state of Table 8 for every context.
 
-.. table:: Table 7. Stall state per context
+.. table:: Table 8. Stall state per context
 
    ==============  ========  =========================================================
    Register        Width     Meaning
@@ -578,11 +627,11 @@ no job decodes, because a decision close to the write may use either value.
 8.2 Job Ends
 ------------
 
-Every way a job ends sets its context to DONE with the record of Table 8. The
+Every way a job ends sets its context to DONE with the record of Table 9. The
 record fields iterations, flips and syn_weight are those of the final pass for
 a decision and 0 for ABORTED.
 
-.. table:: Table 8. Job ends in qld_sched
+.. table:: Table 9. Job ends in qld_sched
 
    ===================================  =====================  ====================================
    Event                                Record                 Context action
@@ -644,10 +693,10 @@ its context too, so its bit stays high until its record has left.
 
 unit-sched drives qld_sched with its own models of the sequencer, the loader,
 bank S control and qld_out, and checks every record against a termination
-rule written independently in the testbench. Table 9 lists the cases of this
+rule written independently in the testbench. Table 10 lists the cases of this
 section that it reaches in each run.
 
-.. table:: Table 9. Termination and abort cases in unit-sched
+.. table:: Table 10. Termination and abort cases in unit-sched
 
    ================================================  ==============================================
    Case                                              Check
@@ -666,3 +715,143 @@ section that it reaches in each run.
 
 Every one of these cases must be reached by some build of the run, or the test
 fails.
+
+9. Sense Input
+==============
+
+9.1 Beat Path
+-------------
+
+qld_llrmap takes one sense beat per cycle through the stages of Table 11. The
+input buffer holds two beats, so s_axis_tready_o comes from flops alone and a
+channel RAM wait never reaches the stream port in the same cycle.
+
+.. table:: Table 11. Beat path
+
+   ============  ==============================================================
+   Stage         Work
+   ============  ==============================================================
+   Buffer        Two entries. Each transfer that names an open load with its
+                 current generation clears that load's timer
+   Check         Context lookup by tag.ctx, the checks of the interface
+                 specification (section 4.4), position and segment update,
+                 plane 0 mapping. A stray or stale beat leaves here
+   Write         Channel request to qld_ctxmem, held until chan_wr_ready_i.
+                 A beat that is not written passes in one cycle
+   Write-back    Merges only, in qld_ctxmem one cycle after the request is
+                 taken
+   ============  ==============================================================
+
+A beat that reaches the check stage is decided from the load state of its
+context alone. The state of one context changes only with its own beats and
+timer, so beats of other loads that meet an error are never held or moved.
+
+9.2 Channel Word
+----------------
+
+While a soft load runs, every 4-bit channel entry holds merge state in place
+of an LLR. The merge state is the table index of the bit so far, the hard bit
+h above the count of soft planes that are 1 (bit 3 is 0). Table 12 gives the
+content of an entry after each plane, where sk is the bit of soft plane k.
+
+.. table:: Table 12. Channel entry during a load
+
+   ==========  =========  ==============  ===================  ========================
+   Sense mode  Plane 0    Plane 1         Plane 2              Plane 3
+   ==========  =========  ==============  ===================  ========================
+   HARD        table[4h]
+   SOFT1       4h         table[4h + s1]
+   SOFT2       4h         4h + s1         table[4h + s1 + s2]
+   SOFT3       4h         4h + s1         4h + s1 + s2         table[4h + s1 + s2 + s3]
+   ==========  =========  ==============  ===================  ========================
+
+The table is the copy taken into the context at admission. It travels with
+every mapping merge request, so qld_ctxmem needs no table of its own.
+
+9.3 Channel RAM Banks
+---------------------
+
+The channel RAM of each context is split by column into an even bank and an
+odd bank of MAX_COLS / 2 words each. qld_llrmap sends one of the requests of
+Table 13 per beat.
+
+.. table:: Table 13. Channel requests
+
+   ===========  ===============  =============  ===========================================
+   Request      chan_wr_merge_i  chan_wr_map_i  Access
+   ===========  ===============  =============  ===========================================
+   Write        0                0              Writes chan_wr_data_i when taken
+   Merge        1                0              Reads the word when taken, writes back
+                                                index + soft bit in the next cycle
+   Map          1                1              As merge, writes back
+                                                table[index + soft bit]
+   ===========  ===============  =============  ===========================================
+
+A write-back cannot wait, because the read data of the bank is defined only
+in the cycle after the read. It therefore owns its bank, the decoder read
+comes next, and a loader request whose bank is busy waits with
+chan_wr_ready_o low. The beats of one plane alternate banks, so a soft load
+merges at one beat per cycle. A clean load waits only where the first beat of
+a plane directly follows the last beat of the previous plane and cols is odd,
+or where the decoder read of a chased hard load uses the same bank. Soft loads
+never chase, so a write-back never meets a decoder read (a_chan_bank_clash).
+
+At Z = 256 each bank is 80 words of 1,024 bits. The RAM wrapper maps it to
+sixteen 128 x 64 macros, 32 a context. That holds the same 262,144 macro bits
+as one 160-word RAM on four 256 x 256 macros, in about 30% more macro area
+with halos.
+
+9.4 Load State
+--------------
+
+qld_llrmap keeps the registers of Table 14 for every context.
+
+.. table:: Table 14. Load state per context
+
+   ==============  =========  ======================================================
+   Register        Bits       Meaning
+   ==============  =========  ======================================================
+   loading_q       1          Load open
+   setup_q         1          First cycle after admission, while generation, plane
+                              count and cols are taken from the context table
+   gen_q           GEN_W      Generation of the open load
+   last_plane_q    2          planes_m1 of the load
+   last_beat_q     8          cols - 1 of the code
+   plane_q         2          Plane expected next
+   beat_q          8          Beat expected next
+   seg_q           4          Beats of the current segment before this one
+   bad_q           1          Load malformed
+   idle_q          TIMEOUT_W  Load timer, held once it reaches LOAD_TIMEOUT
+   cols_q          8          Load progress (section 6.1)
+   end_pend_q      1          Load end waiting to be reported
+   end_reason_q    3          Its reason
+   ==============  =========  ======================================================
+
+The position advances on every beat of the load, so a malformed load still
+ends after (planes_m1 + 1) x cols beats. A beat of a load that times out
+while the beat waits in the write stage is not written.
+
+9.5 Load End
+------------
+
+Table 15 lists the loader's ports for load ends and dropped beats.
+
+.. table:: Table 15. Load end ports of qld_llrmap
+
+   ==================  =====  =========  =========================================================
+   Port                Dir    Type       Function
+   ==================  =====  =========  =========================================================
+   load_timeout_i      in     20 bits    LOAD_TIMEOUT, from sched_cfg_t.load_timeout
+   load_end_valid_o    out    1          One pulse per admitted load
+   load_end_tag_o      out    tag_t      Tag of the load that ended
+   load_end_reason_o   out    reason_e   REASON_NONE, REASON_INPUT or REASON_TIMEOUT
+   stray_o             out    1          One pulse per stray or stale beat dropped
+   ==================  =====  =========  =========================================================
+
+The end of a load is recorded when its last beat leaves the write stage, or
+one cycle later when that beat is a mapping merge, so the write-back is done
+first. A malformed load is recorded the same way without a write, and a
+timed-out load in the cycle its timer expires. load_end_valid_o is registered
+and follows by one cycle. Ends of several contexts can fall in one cycle, so the lowest
+context is reported first and the others wait in end_pend_q, one report a
+cycle. A context is admitted again only after its end has been reported.

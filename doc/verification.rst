@@ -118,7 +118,12 @@ dv/builds.mk. Table 4 lists them.
    unit-model            none       Model self-test, hand-worked cases, compiler rules
    unit-cnu              several    Banks, moves, drain and restore, c2v, check state
    unit-perm             several    Every shift both ways, back to back, resets
-   unit-vnu              several    Posterior, v2c, clamps, split columns, flips
+   unit-vnu              several    Posterior, v2c, clamps, split columns, holds, flips,
+                                    and qld_seq into qld_vnu (hold bubbles, chase limit)
+   unit-llrmap           two        Sense checks, stray and stale beats, timeouts, soft-plane
+                                    merge, chase reads, resets (qld_llrmap with qld_ctxmem)
+   unit-intake           two        Registers, PSLVERR cases, queues, acceptance checks,
+                                    abort marks, code slots in use, resets
    top-team              default    The team's run (60 frames in CI)
    top-random            default    Random hard jobs, back-pressure, input gaps
    top-error-free        default    Error-free frames stop after pass 0

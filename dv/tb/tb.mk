@@ -8,7 +8,8 @@ TB_HDR      := $(wildcard $(TB_DIR)/*.h)
 TB_RTL      := $(shell grep -v '^+' rtl/qld.f)
 TB_JOBS     ?= 2
 TB_TRACE    ?= 0
-TB_DEPS     := $(TB_SRC) $(TB_HDR) $(TB_RTL) rtl/qld.f model/qld_model.h $(OBJ)/libqldmodel.a
+TB_PUBLIC   := $(TB_DIR)/tb_public.vlt
+TB_DEPS     := $(TB_SRC) $(TB_HDR) $(TB_RTL) rtl/qld.f $(TB_PUBLIC) model/qld_model.h $(OBJ)/libqldmodel.a
 
 TB_VFLAGS   := --cc --exe --build -j $(TB_JOBS) --threads 1 --top-module qld_top \
                --assert --x-assign unique --x-initial unique -Wno-fatal \
@@ -24,7 +25,7 @@ endif
 # $(1) executable, $(2) the words Z NUM_CTX MSG_W NUM_QUEUES MAX_ROWS
 define tb_verilate
 	@mkdir -p $(1).vl
-	$(VERILATOR) $(TB_VFLAGS) -f rtl/qld.f \
+	$(VERILATOR) $(TB_VFLAGS) $(TB_PUBLIC) -f rtl/qld.f \
 	  -GZ=$(word 1,$(2)) -GNUM_CTX=$(word 2,$(2)) -GMSG_W=$(word 3,$(2)) \
 	  -GNUM_QUEUES=$(word 4,$(2)) -GMAX_ROWS=$(word 5,$(2)) \
 	  -CFLAGS "-DQLD_Z=$(word 1,$(2)) -DQLD_NUM_CTX=$(word 2,$(2)) -DQLD_MSG_W=$(word 3,$(2))" \
@@ -336,14 +337,26 @@ TARGET_BIN_share-two    := $(OBJ)/qld_sim
 TARGET_ARGS_share-two   := --code r889.qct --rber 4e-3 --queues 2 --weights 3,1 --queue-jobs 150,50 \
                            --share-window 20000 --name two-queues --seed 113
 
+TARGET_NAMES += share-four
+TARGET_BIN_share-four   := $(OBJ)/qld_sim
+TARGET_ARGS_share-four  := --code r889.qct --rber 4e-3 --queues 4 --weights 4,2,1,1 \
+                           --queue-jobs 128,64,32,32 --share-window 20000 --name four-queues \
+                           --seed 149
+
+TARGET_NAMES += share-binary
+TARGET_BIN_share-binary  := $(OBJ)/qld_sim
+TARGET_ARGS_share-binary := --code r889.qct --rber 4e-3 --queues 4 --weights 8,4,2,1 \
+                            --queue-jobs 160,80,40,20 --share-window 20000 --name binary \
+                            --seed 151
+
 # latency bound: every bulk context on capped 60-iteration jobs, one bulk
 # queue correcting and reloading, latency jobs released at random phases
 TARGET_NAMES += latency-hard
 TARGET_BIN_latency-hard  := $(OBJ)/qld_sim
 TARGET_ARGS_latency-hard := --code r889.qct --queues 4 --latency-queues 3 --queue-jobs 16,16,24,50 \
                             --queue-rber 2e-2,2e-2,7.5e-3,4e-3 --queue-cap 60,60,60,20 \
-                            --latency-gap 200:2500 --bucket-rate 128 --bucket-depth 4096 \
-                            --latency-target --perf --name hard-bulk --seed 127
+                            --latency-gap 200:2500 --latency-phase 7 --bucket-rate 128 \
+                            --bucket-depth 4096 --latency-target --perf --name hard-bulk --seed 127
 
 # CI-sized versions of the target scenarios on the z64c3 build
 TOP_PENDING  :=
@@ -353,10 +366,48 @@ TOP_BIN_util         := $(TB_SIM_Z64C3)
 TOP_ARGS_util        := --code r889_z64.qct --rber 1e-2 --iter-cap 30 --queues 4 --frames 16 --perf \
                         --name ci --seed 131
 
+# Fair share on two bulk contexts, asserted. Queues outnumber the bulk
+# contexts in the first two, so whole jobs set the error there.
 TOP_NAMES    += share
 TOP_BIN_share        := $(TB_SIM_Z64C3)
 TOP_ARGS_share       := --code r889_z64.qct --rber 4e-3 --queues 4 --weights 4,2,1,1 \
-                        --queue-jobs 64,32,16,16 --share-window 20000 --name ci --seed 137
+                        --queue-jobs 64,32,16,16 --share-window 20000 --assert-targets --name ci \
+                        --seed 137
+
+TOP_NAMES    += share-two
+TOP_BIN_share-two    := $(TB_SIM_Z64C3)
+TOP_ARGS_share-two   := --code r889_z64.qct --rber 4e-3 --queues 2 --weights 3,1 --queue-jobs 72,24 \
+                        --share-window 20000 --assert-targets --name ci-two --seed 173
+
+TOP_NAMES    += share-even
+TOP_BIN_share-even   := $(TB_SIM_Z64C3)
+TOP_ARGS_share-even  := --code r889_z64.qct --rber 4e-3 --queues 2 --weights 1,1 --queue-jobs 48,48 \
+                        --share-window 20000 --assert-targets --name ci-even --seed 173
+
+# Chased latency loads: a 2,000-cycle pause in mid-pass, a latency job
+# arriving while two bulk contexts alternate through bank S, and latency
+# segments interleaved with a bulk load
+TOP_NAMES    += chase-pause
+TOP_BIN_chase-pause     := $(TB_SIM_Z64C3)
+TOP_ARGS_chase-pause    := --code r889_z64.qct --queues 3 --latency-queues 2 --queue-jobs 4,4,6 \
+                           --queue-rber 2e-2,2e-2,4e-3 --queue-cap 60,60,20 --latency-gap 300:1500 \
+                           --latency-pause 48:2000 --bucket-rate 128 --bucket-depth 4096 \
+                           --assert-targets --name pause --seed 157
+
+TOP_NAMES    += latency-boundary
+TOP_BIN_latency-boundary  := $(TB_SIM_Z64C3)
+TOP_ARGS_latency-boundary := --code r889_z64.qct --queues 3 --latency-queues 2 --queue-jobs 2,2,12 \
+                             --queue-rber 2e-2,2e-2,4e-3 --queue-cap 60,60,20 --latency-gap 200:2500 \
+                             --bucket-rate 128 --bucket-depth 4096 --latency-boundary \
+                             --latency-target --assert-targets --name boundary --seed 163
+
+TOP_NAMES    += latency-interleave
+TOP_BIN_latency-interleave  := $(TB_SIM_Z64C3)
+TOP_ARGS_latency-interleave := --code r889_z64.qct --queues 3 --latency-queues 2 \
+                               --queue-jobs 2,24,12 --queue-rber 2e-2,1e-3,4e-3 --queue-cap 60,20,20 \
+                               --queue-gap 0,0.5,0 --latency-gap 100:1200 --latency-interleave \
+                               --bucket-rate 128 --bucket-depth 4096 --perf --assert-targets \
+                               --name interleave --seed 167
 
 TOP_NAMES    += latency
 TOP_BIN_latency      := $(TB_SIM_Z64C3)
@@ -364,6 +415,16 @@ TOP_ARGS_latency     := --code r889_z64.qct --queues 3 --latency-queues 2 --queu
                         --queue-rber 2e-2,7.5e-3,4e-3 --queue-cap 60,60,20 --latency-gap 200:2500 \
                         --bucket-rate 128 --bucket-depth 4096 --latency-target --perf --name ci \
                         --seed 139
+
+# The interleave case with SOFT3 bulk loads waits for soft sensing
+TOP_PENDING  += latency-interleave-soft
+TOP_BIN_latency-interleave-soft  := $(TB_SIM_Z64C3)
+TOP_ARGS_latency-interleave-soft := --code r889_z64.qct --queues 3 --latency-queues 2 \
+                                    --queue-jobs 2,24,12 --queue-sense 0,3,0 \
+                                    --queue-rber 2e-2,1e-3,4e-3 --queue-cap 60,20,20 \
+                                    --latency-gap 100:1200 --latency-interleave --bucket-rate 128 \
+                                    --bucket-depth 4096 --perf --assert-targets \
+                                    --name interleave-soft --seed 167
 
 define target_rule
 .PHONY: target-$(1)

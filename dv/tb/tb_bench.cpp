@@ -636,6 +636,7 @@ int Bench::run() {
   make_jobs();
   for (const Job& job : jobs_) pending_[job.queue].push_back(job.index);
   ctx_job_.fill(-1);
+  watch_job_.fill(-1);
   if (options_.full_queue >= 0) full_phase_ = FullPhase::FILL;
 
   // Descriptors may arrive while firmware programs the block, because queues
@@ -654,7 +655,9 @@ int Bench::run() {
                    static_cast<uint64_t>(options_.frames) *
                        ((cap + 1) * 400 + 2000 + options_.latency_gap_max);
     }
-    next_snapshot_ = cycle_ + options_.share_window;
+    // share windows run back to back from the snapshot taken before the queues
+    // were enabled
+    next_snapshot_ = (snapshots_ > 0 ? first_snapshot_.cycle : cycle_) + options_.share_window;
     while (completed_ < static_cast<int>(jobs_.size()) && !stopped()) {
       if (next_reset_ < options_.reset_at.size() && !background_busy_ && background_.empty() &&
           cycle_ - start >= options_.reset_at[next_reset_]) {
@@ -664,6 +667,7 @@ int Bench::run() {
       }
       tick();
       track_backlog();
+      watch_schedule();
       check_admission();
       full_queue_step();
       contract_step();
@@ -692,6 +696,7 @@ int Bench::run() {
     for (int i = 0; i < DRAIN_CYCLES && !stopped(); ++i) {
       tick();
       track_backlog();
+      watch_schedule();
       service_background(false);
     }
     run_background();
@@ -786,6 +791,7 @@ int Bench::report() {
   report_share();
   report_targets();
   report_contract();
+  report_schedule();
   if (worst) {
     std::printf(
         "qld_sim: latency class: %d jobs into an idle queue, worst %llu cycles at %d iterations, "
@@ -815,6 +821,10 @@ int Bench::report() {
       static_cast<int>(jobs_.size()) - completed_, global_errors_,
       static_cast<unsigned long long>(cycle_),
       seconds, seconds > 0.0 ? cycle_ / seconds : 0.0);
+  if (options_.assert_targets && targets_missed_ > 0) {
+    std::printf("qld_sim: FAIL with %d targets missed\n", targets_missed_);
+    ++global_errors_;
+  }
   if (global_errors_ > 0) {
     std::printf("qld_sim: FAIL with %d errors outside job checks\n", global_errors_);
   }
