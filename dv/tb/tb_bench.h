@@ -99,6 +99,7 @@ constexpr int MAX_CODE_SLOTS          = 296;
 // clearing. The ports do not fix these, so they are kept small.
 constexpr uint64_t OUTPUT_SLACK  = 8;
 constexpr uint64_t ABORT_AIM_WAIT = 5000;
+constexpr int STRAY_SETTLE        = 16;
 constexpr uint64_t RELEASE_SLACK = 64;
 
 // Stale beats replayed after a job's record, at most

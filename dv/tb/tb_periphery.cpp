@@ -190,10 +190,13 @@ void Bench::check_periphery() {
       fail(nullptr, std::string("irq_o ") + (high ? "low " : "high ") + what);
     }
   };
+  // The drop of a stray beat is not tied to the cycle of its transfer, so the
+  // registers are read a few cycles later.
   StrayBeat stray;
   stray.id = static_cast<uint16_t>(fault_rng_.below(65536));
   strays_.push_back(stray);
   for (int i = 0; i < 64 && !strays_.empty() && !stopped(); ++i) tick();
+  for (int i = 0; i < STRAY_SETTLE; ++i) tick();
   expect_reg(REG_ERR_STATUS, ERR_STRAY, "ERR_STATUS after a stray beat");
   expect_reg(REG_STRAY_COUNT, 1, "STRAY_COUNT after a stray beat");
   settle("with IRQ_ENABLE 0", false);
