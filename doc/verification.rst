@@ -153,6 +153,8 @@ dv/builds.mk. Table 4 lists them.
    top-z64-sense-faults  z64        Every sense fault of Table 2 on 30% of the loads under
                                     traffic, LOAD_TIMEOUT 2000, stale beats after records,
                                     aborted jobs retried with the same job ID
+   top-z64-sense-chase   z64        The same at another seed, where a chased latency load fails
+                                    on a wrong plane field
    top-z64-reset-stale   z64        Resets in mid-traffic with stale beats, a descriptor for a
                                     missing queue and an APB access in the first cycle after,
                                     lost jobs resubmitted with their job IDs

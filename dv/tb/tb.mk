@@ -178,6 +178,14 @@ TOP_ARGS_z64-sense-faults := --code r889_z64.qct --sense mix --rber 4e-3 --queue
                              --load-timeout 2000 --stale 0.2 --retry --bp 0.2 --gap 0.1 \
                              --frames 48 --seed 167 --watchdog 30000
 
+# a latency hard job whose chased load fails on a wrong plane field
+TOP_NAMES   += z64-sense-chase
+TOP_BIN_z64-sense-chase  := $(TB_SIM_Z64)
+TOP_ARGS_z64-sense-chase := --code r889_z64.qct --sense mix --rber 4e-3 --queues 4 \
+                            --latency-queues 3 --sense-faults all --fault-rate 0.3 \
+                            --load-timeout 2000 --stale 0.2 --retry --bp 0.2 --gap 0.1 \
+                            --frames 48 --seed 4 --watchdog 30000
+
 TOP_NAMES   += z64-reset-stale
 TOP_BIN_z64-reset-stale := $(TB_SIM_Z64)
 TOP_ARGS_z64-reset-stale := --code r889_z64.qct --sense mix --rber 4e-3 --queues 4 --latency-queues 3 \

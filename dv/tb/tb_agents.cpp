@@ -359,8 +359,9 @@ void Bench::sample_sreq() {
   }
   if (options_.verbose) {
     std::printf("qld_sim: cycle %llu: request for job %d (queue %d, id 0x%04x), context %d, "
-                "generation %d\n",
-                static_cast<unsigned long long>(cycle_), job.index, queue, job.id, ctx, gen);
+                "generation %d, planes %d, fault kind %d\n",
+                static_cast<unsigned long long>(cycle_), job.index, queue, job.id, ctx, gen,
+                job.sense + 1, job.fault);
   }
 
   // last_gen_ holds the previous generation plus one, 0 before the first load
