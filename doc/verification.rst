@@ -38,16 +38,17 @@ The harness applies the checks of Table 1 to every job.
    Exactly one status record per job      Harness job table
    Per-queue order and sequence numbers   Harness job table
    Segment framing, TLAST and TUSER       Interface specification, section 5
-   Sense request order and load tags      Interface specification, section 4
+   Sense request order, load tags and a   Interface specification, section 4
+   new generation for every load of a
+   context
    Register reads, PSLVERR, no wait       Interface specification, section 7
    states on registers
    =====================================  ==================================================
 
 A job that the harness disturbs on purpose has a set of allowed outcomes
 instead of one. Table 2 gives them. An ABORTED record must carry one of the
-allowed reasons and no data beats, and any other result must match the model
-exactly. The iterations, flips and syndrome weight of an ABORTED record are not
-checked, because the specification does not define them.
+allowed reasons, no data beats and 0 in iterations, flips and syndrome weight,
+and any other result must match the model exactly.
 
 .. table:: Table 2. Allowed outcomes of disturbed jobs
 
@@ -62,19 +63,19 @@ checked, because the specification does not define them.
    TLAST
    Last plane cut short by an early TLAST, or source   ABORTED, TIMEOUT
    silent before the end of the load
-   Queue aborted, job still in the FIFO                ABORTED, queue abort (a sense request is allowed
-                                                       only within 32 cycles of the write, and its beats
-                                                       are then sent in full)
-   Queue aborted, job holding a context, first output  ABORTED, queue abort
-   beat shown more than 8 cycles after the write
-   Queue aborted, first output beat shown within 8     ABORTED with queue abort, or the model's result
-   cycles after the write
-   Queue aborted, first output beat shown before the   The model's result
-   write
+   Queue aborted, no sense request seen                ABORTED, queue abort (a request is allowed only
+                                                       if sreq_valid_o rose by the abort cycle, and its
+                                                       beats are then sent in full)
+   Queue aborted while its load streams                ABORTED, queue abort
+   Queue aborted after its load, no output beat shown  ABORTED with queue abort, or the model's result
+   by the abort cycle
+   Queue aborted, first output beat shown by the       The model's result
+   abort cycle
    ==================================================  ==================================================
 
-The 8-cycle window stands for the point at which the block counts an output as
-started, which the ports do not show. Descriptors of the queue being aborted,
+A packet can start inside the block well before its first beat shows, so a
+job past its load may end either way. A faulted job whose queue is aborted may
+also end with its fault's reason. Descriptors of the queue being aborted,
 of a queue being enabled, and naming an LLR table or code slot being rewritten
 are held back around the write, so no acceptance or admission is in doubt.
 
@@ -94,9 +95,9 @@ checks.
    irq_o               Never high while no enabled error could have been made. After the run it
                        equals ERR_STATUS & IRQ_ENABLE being nonzero, and it falls within two
                        cycles of the clear
-   ABORT_STATUS        Polled during abort runs. A bit must be set while a job accepted before
-                       its abort is open (from 8 cycles after the write) and clear 64 cycles
-                       after the last such record. It reads 0 after the run
+   ABORT_STATUS        Polled during abort runs. In the decode cycle of each read a bit must be
+                       set exactly while a job accepted before an earlier abort of its queue
+                       has a status beat still to transfer. It reads 0 after the run
    CODE_CTRL in use    Set while a job of the slot is still loading, clear after the run
    ==================  ==========================================================================
 

@@ -286,12 +286,13 @@ void Bench::sample_sreq() {
     fail(nullptr, text);
     return;
   }
-  // A descriptor aborted in its queue may still be admitted in the abort cycle
+  // A job admitted before the abort cycle may raise its request as late as
+  // that cycle, one admitted in it gets no request.
   size_t ptr = request_ptr_[queue];
   while (ptr < accepted_[queue].size()) {
     const Job& next = jobs_[accepted_[queue][ptr]];
     const bool admitted_at_abort =
-        next.bad_reason == REASON_ABORT && sreq_since_ <= next.abort_cycle + ADMIT_SLACK;
+        next.bad_reason == REASON_ABORT && sreq_since_ <= next.abort_cycle;
     if (!next.bad || admitted_at_abort) break;
     ++ptr;
   }
@@ -611,10 +612,9 @@ void Bench::sample_sink() {
   }
 
   // data beat, allowed only where the outcome may be the model's
-  const bool started   = job.presented_cycle <= job.abort_cycle + OUTPUT_SLACK;
   const bool want_data = !job.bad && job.fault == FAULT_NONE &&
                          job.expect.result == qld::RES_CORRECTED &&
-                         (job.abort_cycle == 0 || started);
+                         (job.abort_cycle == 0 || job.abort_class >= ABORT_DECODING);
   const int cols       = out_cols(job);
   const int column     = job.out_beats++;
   if (!want_data) {

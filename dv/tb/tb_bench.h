@@ -93,11 +93,9 @@ constexpr uint32_t LOAD_TIMEOUT_RESET = 65536;
 constexpr uint32_t CODE_IN_USE        = 1u << 8;
 constexpr int MAX_CODE_SLOTS          = 296;
 
-// Cycles allowed between an abort write and the first output beat of a job
-// whose output had already started inside the block, and between a record
-// leaving and its queue's ABORT_STATUS bit or its code slot's in-use bit
-// clearing. The ports do not fix these, so they are kept small.
-constexpr uint64_t OUTPUT_SLACK  = 8;
+// Cycles a queue's descriptors stay held back after an abort or enable write,
+// and after a record leaves before its code slot counts as idle
+constexpr uint64_t HOLD_SLACK  = 8;
 constexpr uint64_t ABORT_AIM_WAIT = 5000;
 constexpr int STRAY_SETTLE        = 16;
 constexpr uint64_t RELEASE_SLACK = 64;

@@ -62,13 +62,20 @@ void Bench::check_outcome(Job& job, int result, int reason, int iterations, int 
       normal = false;
       reasons |= 1u << job.fault_reason;
     }
+    // A packet may have started inside the block long before its first beat
+    // shows, so a job past its load either ends ABORTED or keeps its result.
     if (job.abort_cycle != 0 && job.presented_cycle > job.abort_cycle) {
       reasons |= 1u << REASON_ABORT;
-      if (job.presented_cycle > job.abort_cycle + OUTPUT_SLACK) normal = false;
+      if (job.abort_class < ABORT_DECODING) normal = false;
     }
   }
 
   if (result == qld::RES_ABORTED) {
+    if (iterations != 0 || flips != 0 || syn_weight != 0) {
+      std::snprintf(text, sizeof text, "ABORTED record carries iterations %d flips %d syn_weight %d",
+                    iterations, flips, syn_weight);
+      fail(&job, text);
+    }
     if (reason == REASON_INPUT) err_expect_ |= ERR_INPUT;
     if (reason == REASON_TIMEOUT) err_expect_ |= ERR_TIMEOUT;
     if (reason < 0 || reason > 7 || !((reasons >> reason) & 1)) {
@@ -237,7 +244,7 @@ void Bench::contract_step() {
       if (result.error) fail(nullptr, "QUEUE_CFG write to enable the disabled queue failed");
       queue_enabled_[queue] = true;
       enabled_at_[queue]    = result.cycle;
-      unblock_at_[queue]    = result.cycle + OUTPUT_SLACK;
+      unblock_at_[queue]    = result.cycle + HOLD_SLACK;
       std::printf("qld_sim: cycle %llu: queue %d enabled\n",
                   static_cast<unsigned long long>(result.cycle), queue);
     };
@@ -327,7 +334,7 @@ void Bench::abort_step() {
   access.done  = [this, queue](const ApbResult& result) {
     if (result.error) fail(nullptr, "ABORT write got PSLVERR for queue " + std::to_string(queue));
     mark_abort(queue, result.cycle);
-    unblock_at_[queue] = result.cycle + OUTPUT_SLACK;
+    unblock_at_[queue] = result.cycle + HOLD_SLACK;
     abort_busy_        = false;
     next_abort_        = result.cycle + options_.abort_gap_min +
                   fault_rng_.below(options_.abort_gap_max - options_.abort_gap_min + 1);
