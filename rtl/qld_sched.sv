@@ -193,8 +193,10 @@ module qld_sched
     assign alive[c] = is_decoding[c] || chase_q[c];
     assign result_hit[c]  = pass_result_valid_i && (pass_result_i.tag == ctx_q[c].tag)
                             && inflight_q[c];
-    assign discard_hit[c] = result_hit[c] && discard_q[c];
-    assign decide_hit[c] = result_hit[c] && !discard_q[c];
+    // A chased pass can finish before its load ends only when the load failed
+    // and the loader marked every column written, so its result is void
+    assign discard_hit[c] = result_hit[c] && (discard_q[c] || is_loading[c]);
+    assign decide_hit[c] = result_hit[c] && !discard_q[c] && !is_loading[c];
     assign first_pass[c] = (ctx_q[c].pass == '0);
     assign abort_hit[c] = abort_valid_i && (abort_queue_i == ctx_q[c].queue) && !is_free[c];
     assign abort_end[c] = abort_q[c] || abort_hit[c];
@@ -779,6 +781,10 @@ module qld_sched
         inflight_d[c] = 1'b0;
         discard_d[c]  = 1'b0;
         occupied_d[c] = 1'b0;
+        if (is_loading[c]) begin
+          chase_d[c]   = 1'b0;
+          gave_up_d[c] = 1'b1;
+        end
       end
 
       if (decide_hit[c]) begin

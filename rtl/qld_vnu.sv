@@ -82,11 +82,13 @@ module qld_vnu
   slot_meta_t                meta_q  [STAGES];
   logic        [ HOLD_W-1:0] hold_q  [STAGES];
   logic                      open_q  [STAGES];
-  logic signed [  MSG_W-1:0] c2v_q   [STAGES] [LANES] [Z];
-  logic signed [TOTAL_W-1:0] total_q [STAGES] [    Z];
-  logic        [      Z-1:0] hard_q  [STAGES];
   logic                      shift   [STAGES];
   logic        [ STAGES-1:0] tap;
+
+  // Each stage's data is a register of its own in g_line (filled below). As
+  // one array indexed by stage it is taken for a memory by synthesis, which
+  // refuses memories of this size.
+  logic signed [TOTAL_W-1:0] line_total0[Z];
 
   // ---------------------------------------------------------------------------
   // Cycle 4: slot sums and running column total
@@ -115,7 +117,7 @@ module qld_vnu
       if (c2v_meta_i.col_first) begin
         total_in[j] = TOTAL_W'(in_sum[j]) + TOTAL_W'($signed(chan_c4_q[j]));
       end else begin
-        total_in[j] = TOTAL_W'(in_sum[j]) + total_q[0][j];
+        total_in[j] = TOTAL_W'(in_sum[j]) + line_total0[j];
       end
     end
   end
@@ -158,23 +160,37 @@ module qld_vnu
   end
 
   // The last slot of a column hands its total to the earlier slots still open
-  always_ff @(posedge clk_i) begin
-    if (shift[0]) begin
-      c2v_q[0]   <= c2v_in;
-      total_q[0] <= total_in;
-      for (int unsigned j = 0; j < Z; j++) begin
-        hard_q[0][j] <= chan_c4_q[j][LLR_W-1];
-      end
-    end
+  for (genvar stage = 0; stage < STAGES; stage++) begin : g_line
+    logic signed [  MSG_W-1:0] c2v_q   [LANES] [Z];
+    logic signed [TOTAL_W-1:0] total_q [    Z];
+    logic        [      Z-1:0] hard_q;
 
-    for (int unsigned s = 1; s < STAGES; s++) begin
-      if (shift[s]) begin
-        c2v_q[s]   <= c2v_q[s-1];
-        hard_q[s]  <= hard_q[s-1];
-        total_q[s] <= (close && open_q[s-1]) ? total_in : total_q[s-1];
+    if (stage == 0) begin : g_load
+      always_ff @(posedge clk_i) begin
+        if (shift[0]) begin
+          c2v_q   <= c2v_in;
+          total_q <= total_in;
+          for (int unsigned j = 0; j < Z; j++) begin
+            hard_q[j] <= chan_c4_q[j][LLR_W-1];
+          end
+        end
+      end
+    end else begin : g_move
+      always_ff @(posedge clk_i) begin
+        if (shift[stage]) begin
+          c2v_q  <= g_line[stage-1].c2v_q;
+          hard_q <= g_line[stage-1].hard_q;
+          if (close && open_q[stage-1]) begin
+            total_q <= total_in;
+          end else begin
+            total_q <= g_line[stage-1].total_q;
+          end
+        end
       end
     end
   end
+
+  assign line_total0 = g_line[0].total_q;
 
   // ---------------------------------------------------------------------------
   // Hold tap
@@ -188,18 +204,38 @@ module qld_vnu
     assign tap[stage] = meta_q[stage].valid && (hold_q[stage] == HOLD_W'(stage));
   end
 
-  always_comb begin
-    tap_meta  = '0;
-    tap_c2v   = c2v_q[0];
-    tap_total = total_q[0];
-    tap_hard  = hard_q[0];
-    for (int unsigned s = 1; s < STAGES; s++) begin
-      if (tap[s]) begin
-        tap_c2v   = c2v_q[s];
-        tap_total = total_q[s];
-        tap_hard  = hard_q[s];
+  // Stage data chain, the highest tapped stage wins
+  for (genvar stage = 0; stage < STAGES; stage++) begin : g_pick
+    logic signed [  MSG_W-1:0] c2v   [LANES] [Z];
+    logic signed [TOTAL_W-1:0] total [    Z];
+    logic        [      Z-1:0] hard;
+
+    if (stage == 0) begin : g_first
+      always_comb begin
+        c2v   = g_line[0].c2v_q;
+        total = g_line[0].total_q;
+        hard  = g_line[0].hard_q;
+      end
+    end else begin : g_next
+      always_comb begin
+        if (tap[stage]) begin
+          c2v   = g_line[stage].c2v_q;
+          total = g_line[stage].total_q;
+          hard  = g_line[stage].hard_q;
+        end else begin
+          c2v   = g_pick[stage-1].c2v;
+          total = g_pick[stage-1].total;
+          hard  = g_pick[stage-1].hard;
+        end
       end
     end
+  end
+
+  always_comb begin
+    tap_meta  = '0;
+    tap_c2v   = g_pick[STAGES-1].c2v;
+    tap_total = g_pick[STAGES-1].total;
+    tap_hard  = g_pick[STAGES-1].hard;
     for (int unsigned s = 0; s < STAGES; s++) begin
       if (tap[s]) begin
         tap_meta = meta_q[s];

@@ -366,6 +366,15 @@ TARGET_ARGS_latency-hard := --code r889.qct --queues 4 --latency-queues 3 --queu
                             --latency-gap 200:2500 --latency-phase 7 --bucket-rate 128 \
                             --bucket-depth 4096 --latency-target --perf --name hard-bulk --seed 127
 
+# the same with the bulk queues on soft reads that run to the cap
+TARGET_NAMES += latency-soft
+TARGET_BIN_latency-soft  := $(OBJ)/qld_sim
+TARGET_ARGS_latency-soft := --code r889.qct --queues 4 --latency-queues 3 --queue-jobs 16,16,24,50 \
+                            --queue-sense 3,3,2,0 --queue-rber 2.6e-2,2.6e-2,2e-2,4e-3 \
+                            --queue-cap 60,60,60,20 --latency-gap 200:2500 --latency-phase 7 \
+                            --bucket-rate 128 --bucket-depth 4096 --latency-target --perf \
+                            --name soft-bulk --seed 131
+
 # CI-sized versions of the target scenarios on the z64c3 build
 TOP_PENDING  :=
 
