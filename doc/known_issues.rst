@@ -33,11 +33,11 @@ that are not built yet are listed too, because the requirements ask for them.
         4, 8 and 12)                                      and B
    8    A failed chased load does not release its pass    Marking every column written on a failed load belongs to the sense
                                                           input checks of item 3
-   10   Fair share misses 10% for queues that are owed    A job holds its context until it is decided, about nine passes at
-        few jobs a window (every queue of the team's      RBER 4e-3. Where queues outnumber the bulk contexts, a queue
-        run, the lighter queues of 4:2:1:1 and 8:4:2:1,   without a context is served nothing, so its error over a window is
-        and both share tests on two bulk contexts)        set by whole jobs (design review row 7). Table 2 gives every queue
-                                                          that misses
+   10   Fair share misses 10% where queues outnumber      A job holds its context until it is decided, about nine passes at
+        the bulk contexts (the team's run, 4:2:1:1 and    RBER 4e-3, and a context can start at most every other pass while
+        8:4:2:1 on the default build, and top-share on    another context is ready. One queue then always waits without a
+        two bulk contexts)                                context, and its error over a window is set by whole jobs (design
+                                                          review row 7). Table 2 gives every queue that misses
    11   The latency bound depends on no restore running   make target-latency swept the arrival phase over a bulk pass in
         in bank S at the boundary where a latency pass 0  steps of 7 cycles and measured 1,704 cycles at 8 iterations
         goes first                                        against 1,840. Before restores were held back for a waiting
@@ -83,27 +83,70 @@ that are not built yet are listed too, because the requirements ask for them.
 The share scenarios were measured as section 8.4 of the interface
 specification defines it, with the worst error of each queue over every
 measured window. Table 2 lists every queue outside 10%. Two queues at 3:1
-(make target-share-two, worst 3.4%) and two at 1:1 (top-share-even, worst
-1.2%) meet the target. Further attempts counted a held context as 512 or
-2,048 slots, counted the job being admitted as held too, or ranked passes by
-deficit per unit of weight. Each made the worst queue of 3:1, 4:2:1:1 or
-8:4:2:1 worse, so the design keeps the rule of section 8.1 and the figures
-below are its best.
+meet the target on both builds (make target-share-two, worst 7.4%, and
+top-share-two, worst 9.5%), and so do two queues at 1:1 (top-share-even, worst
+1.6%). Note that top-share-two passes with a margin of only 0.5%.
 
 .. table:: Table 2. Queues outside the fair-share target
 
    =====================  =======  =================================================
    Scenario               Build    Queue (weight): worst error
    =====================  =======  =================================================
-   target-share-team      default  q0 (8): 69.6%, q1 (8): 76.4%, q2 (4): 33.4%,
-                                   q3 (4): 66.5%, q4 (1): 168.1%, q5 (1): 143.0%,
-                                   q6 (1): 143.0%, q7 (1): 193.2%, q8 (1): 143.0%,
-                                   q9 (1): 143.0%, q10 (1): 170.0%,
-                                   q11 (1): 170.0%, q12 (1): 170.0%,
-                                   q13 (1): 166.5%, q14 (1): 167.5%,
-                                   q15 (1): 190.8%
-   target-share-four      default  q1 (2): 14.1%, q2 (1): 29.1%, q3 (1): 29.4%
-   target-share-binary    default  q1 (4): 13.5%, q2 (2): 27.6%, q3 (1): 22.2%
-   top-share              z64c3    q2 (1): 30.5%, q3 (1): 46.6%
-   top-share-two          z64c3    q1 (1): 13.0%
+   target-share-team      default  q0 (8): 31.7%, q1 (8): 50.0%, q2 (4): 33.4%,
+                                   q3 (4): 63.2%, q4 (1): 167.2%, q5 (1): 140.5%,
+                                   q6 (1): 140.5%, q7 (1): 193.9%, q8 (1): 140.4%,
+                                   q9 (1): 100.0%, q10 (1): 114.5%,
+                                   q11 (1): 168.1%, q12 (1): 141.3%,
+                                   q13 (1): 167.2%, q14 (1): 168.1%,
+                                   q15 (1): 168.1%
+   target-share-four      default  q1 (2): 19.1%, q2 (1): 34.9%, q3 (1): 22.6%
+   target-share-binary    default  q1 (4): 20.9%, q2 (2): 29.0%, q3 (1): 37.3%
+   top-share              z64c3    q1 (2): 15.1%, q2 (1): 33.7%, q3 (1): 47.7%
    =====================  =======  =================================================
+
+The misses come from the number of contexts, not from the pass picks. A
+context that has just run a pass can start again only after the self-loop
+turnaround, and the pipeline is never held for it while another context is
+ready, so one context takes at most every other pass. At 4:2:1:1 on three bulk
+contexts the weight-4 queue therefore needs one context at all times and a
+second one while its next job loads. The three lighter queues share what is
+left, so one of them always waits. A weight-1 queue is owed about 17 passes a
+window and may be off by 1.7 passes, but the queue that waits falls behind by
+part of a job of about nine passes before it is admitted again. At 8:4:2:1 the
+weight-1 queue is owed about nine passes a window, so a single pass is 11% of
+its share. These bounds were found by reasoning. The scenario of make
+target-share-four run with --share-trace shows the weight-4 queue holding 1.3
+contexts on average and each weight-1 queue 0.35 to 0.6.
+
+Table 3 lists the changes that were tried against the admission and round
+rules of sections 8.1 and 8.2 of the interface specification. None of them
+brought a scenario within the target, and each made at least one scenario
+worse, so the design keeps those rules. Rows 4 to 8 were measured with the
+harness on fixed seeds at Z = 64 with four queues and three or four contexts,
+which runs the share scenarios about ten times faster than the default build.
+Row 8 was also run on the default build.
+
+.. table:: Table 3. Fair-share changes tried and not kept
+
+   ===  ==============================================  =============================================
+   #    Change                                          Outcome
+   ===  ==============================================  =============================================
+   1    A held context counted as 512 or 2,048 slots    Worst queue of 3:1, 4:2:1:1 or 8:4:2:1 worse
+        in the admission key in place of 1,024
+   2    The job being admitted counted as held          Worst queue worse
+   3    Passes ranked by deficit per unit of weight     Worst queue worse
+   4    A queue holding fewer contexts than its weight  No change in how long the weight-1 queues
+        share of the bulk contexts admitted first       hold a context. The weight-1 queue of
+                                                        4:2:1:1 worse, and two queues at 1:1 on two
+                                                        bulk contexts worse
+   5    A queue holding no context admitted first       The weight-4 queue loses its second context
+                                                        and the weight-2 queue of 4:2:1:1 is off by
+                                                        more than 60%
+   6    A held context counted as 1,024 slots per unit  The weight-1 queues of 4:2:1:1 and 3:1
+        of weight for every weight                      worse
+   7    No round held back by a positive deficit of a   Better at 8:4:2:1 and worse at 4:2:1:1
+        queue that holds no context
+   8    A held context counted by the passes it is      make target-share-four 34.4%,
+        still expected to need (nine less those run,    target-share-binary 44.2% and
+        at least one, 128 slots each)                   target-share-two 4.0% on the default build
+   ===  ==============================================  =============================================

@@ -367,7 +367,7 @@ TOP_ARGS_util        := --code r889_z64.qct --rber 1e-2 --iter-cap 30 --queues 4
                         --name ci --seed 131
 
 # Fair share on two bulk contexts, asserted. Queues outnumber the bulk
-# contexts in the first two, so whole jobs set the error there.
+# contexts in the first, so whole jobs set the error there.
 TOP_NAMES    += share
 TOP_BIN_share        := $(TB_SIM_Z64C3)
 TOP_ARGS_share       := --code r889_z64.qct --rber 4e-3 --queues 4 --weights 4,2,1,1 \
