@@ -104,7 +104,7 @@ top-share-two, worst 9.5%), and so do two queues at 1:1 (top-share-even, worst
    top-share              z64c3    q1 (2): 15.1%, q2 (1): 33.7%, q3 (1): 47.7%
    =====================  =======  =================================================
 
-The misses come from the number of contexts, not from the pass picks. A
+The misses come from the number of contexts, not from the pass picks. A bulk
 context that has just run a pass can start again only after the self-loop
 turnaround, and the pipeline is never held for it while another context is
 ready, so one context takes at most every other pass. At 4:2:1:1 on three bulk
