@@ -76,15 +76,15 @@ row whose cover is not yet built says so.
                                                                                                                   latency bound)
    15   Row-to-lane mapping by row mod 4 cannot store   High      Any lane carries any block row, a column takes  unit-model (compiler rules and limits),
         a weight-4 column in rows 0, 4, 8 and 12, a               up to five slots, and each code has a hold H    top-lanes, top-weights, top-limits and
-        weight-9 column, or five rows that pairwise               (interface specification, section 7.2). The     their z64 forms. The top-level tests
-        share weight-4 columns                                    sign banks are chosen by chains, because a      fail until the any-row RTL lands
+        weight-9 column, or five rows that pairwise               (interface specification, section 7.2). The     their z64 forms, all bit-exact
+        share weight-4 columns                                    sign banks are chosen by chains, because a
                                                                   bank chosen slot by slot can overflow 88
-   16   A rate-0.95 code of 8 block rows by 160         High      pos and idx are 8 bits, so rows of 160 edges    unit-model, top-r95, top-z64-r95 (fail
-        columns of weight 4 has 80 edges a row,                   fit. The save RAM holds 17 bits a check         until the any-row RTL lands)
+   16   A rate-0.95 code of 8 block rows by 160         High      pos and idx are 8 bits, so rows of 160 edges    unit-model, unit-cnu (rows of 80 and 160
+        columns of weight 4 has 80 edges a row,                   fit. The save RAM holds 17 bits a check         edges), top-r95, top-z64-r95
         beyond a 6-bit edge position
-   17   Code slot 1 has H = 2 and slot 0 has H = 0.     High      H_out - H_in uncharged bubbles when H falls at  top-hold-mix, top-z64-hold-mix (fail
-        A pass of slot 0 issued right after a pass of             a pass boundary. Bank moves are timed from the  until the any-row RTL lands)
-        slot 1 reaches the posterior stage with it and            outgoing pass's own last accumulate, and the
+   17   Code slot 1 has H = 2 and slot 0 has H = 0.     High      H_out - H_in uncharged bubbles when H falls at  top-hold-mix, top-z64-hold-mix (codes of
+        A pass of slot 0 issued right after a pass of             a pass boundary. Bank moves are timed from the  H 0 and 4 in flight at once), unit-vnu
+        slot 1 reaches the posterior stage with it and            outgoing pass's own last accumulate, and the    and unit-cnu (every H, falls of H)
         accumulates into bank B before the outgoing               turnaround is 14 + H
         state leaves
    18   Bulk contexts run a code of 296 slots a pass,   Medium    None without preemption. The latency bound      make target-latency on the default code.
@@ -94,6 +94,6 @@ row whose cover is not yet built says so.
    19   A latency load's segments alternate with a      Medium    A chased pass is abandoned after 32 bubbles in  top-latency-interleave with hard bulk
         SOFT3 load's, so its chased pass 0 issues at              total. The sense source sends latency segments  loads, issue rate measured.
         half rate and never sees 32 bubbles in a row              first, and the latency bound assumes it         top-latency-interleave-soft (SOFT3 bulk
-                                                                  (interface specification, sections 8.3 and      loads) waits for soft sensing
+                                                                  (interface specification, sections 8.3 and      loads), issue rate measured
                                                                   8.5)
    ===  ==============================================  ========  ==============================================  ========================================

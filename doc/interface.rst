@@ -632,7 +632,10 @@ ERR_STATUS records the error events of Table 15. An event sets its bit in the
 cycle after it occurs, and writing 1 to a bit clears it. An event in the decode
 cycle of the clearing write, or later, leaves its bit set. irq_o is a register
 that is high exactly while ERR_STATUS AND IRQ_ENABLE is not zero, so it rises
-in the cycle in which the enabled bit first reads as set.
+in the cycle in which the enabled bit first reads as set. A sense beat is
+checked a few cycles after its transfer, behind any earlier beat that waits for
+the channel RAM. With no such beat waiting, a dropped beat has set STRAY and
+been counted in STRAY_COUNT by the 16th cycle after its transfer.
 
 .. table:: Table 15. ERR_STATUS register
 

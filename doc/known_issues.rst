@@ -13,71 +13,57 @@ that are not built yet are listed too, because the requirements ask for them.
    ===  ================================================  ==================================================================
    #    Item                                              Reason
    ===  ================================================  ==================================================================
-   1    SOFT1, SOFT2 and SOFT3 jobs are not decoded       Soft-plane merging in qld_llrmap is not built. The scheduler
-        (top-soft fails)                                  admits soft jobs and asks for their planes
-   2    Bad descriptors do not complete ABORTED with      qld_intake does not mark bad descriptors yet, so one with a
-        reason DESC (top-bad-desc fails)                  disabled code slot or an invalid sense mode waits at its queue head
-                                                          and blocks that queue. qld_sched completes a marked head in order
-   3    Load timeout, sense input checks and stray-beat   Not built yet in qld_llrmap. The scheduler ends a job ABORTED
-        counters                                          with the reason of a failed load end
-   4    Queue abort, code-slot in-use counts and          The ABORT register, in-use counts and interrupts are not built in
-        interrupts                                        qld_intake, which qld_sched's abort and code_busy_o wait on.
-                                                          Disabling a code slot that a job still uses trips an assertion in
-                                                          qld_seq
-   5    A descriptor naming a queue at or above           The specified outcome (ABORTED with reason DESC) belongs to the
-        NUM_QUEUES is dropped without a status record     DESC path of item 2
-   6    QUEUE_CFG accepts weight 0 and CODE_SLOTS         Register value checks belong to the register periphery, which is
-        accepts 0 or more than 256                        not complete
-   7    A code with a column beyond the two-slot rule     Rows map to lanes by row mod 4. Storing every code of the
-        cannot be stored (a weight-4 column in rows 0,    specified limits needs any-row access from every lane in banks F
-        4, 8 and 12)                                      and B
-   8    A failed chased load does not release its pass    Marking every column written on a failed load belongs to the sense
-                                                          input checks of item 3
-   10   Fair share misses 10% where queues outnumber      A job holds its context until it is decided, about nine passes at
+   1    Fair share misses 10% where queues outnumber      A job holds its context until it is decided, about nine passes at
         the bulk contexts (the team's run, 4:2:1:1 and    RBER 4e-3, and a context can start at most every other pass while
         8:4:2:1 on the default build, and top-share on    another context is ready. One queue then always waits without a
         two bulk contexts)                                context, and its error over a window is set by whole jobs (design
-                                                          review row 7). Table 2 gives every queue that misses
-   11   The latency bound depends on no restore running   make target-latency swept the arrival phase over a bulk pass in
-        in bank S at the boundary where a latency pass 0  steps of 7 cycles and measured 1,704 cycles at 8 iterations
-        goes first                                        against 1,840. Before restores were held back for a waiting
-                                                          latency pass 0 it measured 1,848, because a bulk restore still
-                                                          running at the boundary held the latency pass off for a whole bulk
-                                                          pass. A restore that starts before the latency job is admitted can
-                                                          still do that (found by reasoning, not seen in the sweep)
-   12   Three scheduling rules were added after the       A latency context with tokens keeps the pipeline for its next
+                                                          review row 7). Table 2 gives every queue that misses. Two
+                                                          attempts at the rules were made, and Table 3 lists what was tried
+   2    The latency bound depends on no restore running   A bulk restore still running at the boundary where a latency pass
+        in bank S at the boundary where a latency pass 0  0 goes first holds it off for a whole bulk pass. Restores are held
+        goes first                                        back while a latency pass 0 waits, but one that starts before the
+                                                          latency job is admitted can still do that (found by reasoning,
+                                                          not seen). make target-latency measures 1,589 cycles at 7
+                                                          iterations against 1,680 with hard bulk jobs and 1,721 cycles at
+                                                          8 iterations against 1,840 with soft bulk jobs
+   3    Most chased passes are abandoned                  A chase issues a slot only once its column is written, so it
+                                                          trails the sense stream and reaches 32 bubbles in total on most
+                                                          loads that start with few columns written. top-latency-admit
+                                                          abandons 45 chased passes over 80 jobs. The latency target is met
+                                                          without the gain a chase was meant to give
+   4    An abandoned chase counts as occupied             top-chase-pause reads 89.3% issue with one context occupied over
+                                                          the pauses, against the 91.1% budget, because the bubbles of a
+                                                          chase that is later given up fall in occupied cycles. The figure
+                                                          is reported, not asserted
+   5    Three scheduling rules were added after the       A latency context with tokens keeps the pipeline for its next
         design review and have had no independent review  passes, a BUCKET_DEPTH write fills the bucket, and bulk jobs never
                                                           chase (interface specification, sections 8.2 and 8.3)
-   12   The soft-sensing FER comparison is met with a     make fer measured the model at RBER 1.794e-2 and the sum-product
+   6    The soft-sensing FER comparison is met with a     make fer measured the model at RBER 1.794e-2 and the sum-product
         margin of 0.6%                                    decoder at 1.937e-2 (ratio 0.926, limit 0.92). The margin is
                                                           within the statistical noise of 2,000 frames a point
-   13   The requirements' soft3 RBER range (6e-3 to       Both decoders correct every frame there, so make fer sweeps 1.6e-2
+   7    The requirements' soft3 RBER range (6e-3 to       Both decoders correct every frame there, so make fer sweeps 1.6e-2
         1.2e-2) holds no FER crossing                     to 2.05e-2
-   14   make elab runs at the layout and z64 builds in    Yosys takes about nine minutes on qld_cnu alone at Z = 256, so the
-        CI                                                default build is checked by make elab-default outside CI
-   15   make synth predates the fair-share logic, and     The full-size run took two hours on the tree before qld_share was
-        make pnr has not run on the design                added. The layout build synthesizes to 244,343 cells, far above
-                                                          the 40,000 cells that route here, so a smaller layout
-                                                          configuration or a unit-by-unit layout is needed
-   17   An APB read of the table of an enabled code slot  The sequencer grants table access only between slot fetches
-        can wait up to one pass (about 297 cycles)
-   18   No top-level test pauses a chased load, and none  The chase abandon rule and the bank-S rule behind these cases are
-        sends a latency job while two bulk contexts       covered by unit-sched and unit-cnu only
-        alternate
-   19   A chase of the default code that starts with few  The loader waits whenever the chase reads the same channel RAM,
-        columns written is always given up                so a chase that keeps pace with its load sends about one bubble a
-                                                          column and reaches the limit of 32 bubbles in total after about
-                                                          32 further columns. The latency job then waits for a later pass
-                                                          boundary. Found by reasoning, not measured at the top level
-   20   Codes with a hold above 0 have not run at the     qld_cnu, qld_sched and the model take the hold in other changes.
-        top level                                         The hold timing is measured by unit-vnu only
-   21   The top-level tests of codes at the full          The RTL does not yet carry any-row lanes, the hold H, the bubbles
-        limits fail (top-lanes, top-weights, top-r95,     on a fall of H or code tables of 296 slots (interface
-        top-limits, top-hold-mix and their z64 forms)     specification, section 7.2). The codes and their tables were run
-                                                          against the model alone (qld_ref)
-   22   A code with empty block columns can need more     Every column takes at least one issue slot, so such a code is
+   8    A code with empty block columns can need more     Every column takes at least one issue slot, so such a code is
         than 296 issue slots                              refused by the compiler although it meets the row, column and
                                                           circulant limits
+   9    An APB read of the table of an enabled code slot  The sequencer grants table access only between slot fetches
+        can wait up to one pass (about 297 cycles)
+   10   make synth has not completed on the design with   A full-size run on the merged tree stopped after 36 minutes at
+        any-row lanes, holds, soft loads and abort        the flow's memory check, because the stage array of the qld_vnu
+                                                          hold line was taken for a 25,600-bit memory. Each stage is now a
+                                                          register of its own, and Yosys finds no memory in qld_vnu, but the
+                                                          run has not been repeated. The last complete figures
+                                                          (doc/synthesis.rst) predate today's RTL, so the any-row
+                                                          multiplexers of qld_cnu, the qld_vnu hold line (about 39,700 flops
+                                                          at Z = 256) and the split channel RAM are not timed or counted
+   11   make elab runs at the layout and z64 builds in    Yosys takes about nine minutes on qld_cnu alone at Z = 256, so the
+        CI                                                default build is checked by make elab-default outside CI
+   12   Coverage and formal targets are not built         Every unit now runs at the top level, so make coverage (90% of
+                                                          lines and branches) and make formal (SymbiYosys at small sizes)
+                                                          are owed. Neither exists yet
+   13   qld_sched.sv holds about 750 lines of logic       The team splits a module past about 600 lines. Bank S and the
+                                                          stall state are split out, and the admission and pass picks
+                                                          remain in one file
    ===  ================================================  ==================================================================
 
 The share scenarios were measured as section 8.4 of the interface

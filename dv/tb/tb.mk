@@ -433,8 +433,8 @@ TOP_ARGS_latency     := --code r889_z64.qct --queues 3 --latency-queues 2 --queu
                         --bucket-rate 128 --bucket-depth 4096 --latency-target --perf --name ci \
                         --seed 139
 
-# The interleave case with SOFT3 bulk loads waits for soft sensing
-TOP_PENDING  += latency-interleave-soft
+# The interleave case with SOFT3 bulk loads
+TOP_NAMES    += latency-interleave-soft
 TOP_BIN_latency-interleave-soft  := $(TB_SIM_Z64C3)
 TOP_ARGS_latency-interleave-soft := --code r889_z64.qct --queues 3 --latency-queues 2 \
                                     --queue-jobs 2,24,12 --queue-sense 0,3,0 \
