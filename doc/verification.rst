@@ -179,8 +179,32 @@ dv/builds.mk. Table 4 lists them.
    top-z128-edge         z128       Shifts 0 and Z - 1, two-slot columns at Z = 128
    top-z128-random       z128       Eight contexts, 6-bit messages, 16 queues
    top-util              z64c3      Issue-rate counters and occupancy
-   top-share             z64c3      Fair share over 20,000-cycle windows, credit conservation
+   top-share             z64c3      Fair share over 20,000-cycle windows at 4:2:1:1, credit
+                                    conservation (known failure, see the known issues)
+   top-share-two         z64c3      Fair share at 3:1, the bound asserted
+   top-share-even        z64c3      Fair share at 1:1, the bound asserted
    top-latency           z64c3      Latency bound with bulk jobs at capped 60 iterations
+   top-chase-pause       z64c3      Latency loads paused 2,000 cycles in mid-pass, the chased
+                                    pass abandoned, issue rate over the pauses at least 90%
+   top-latency-boundary  z64c3      Latency pass 0 is the first pass started after its first
+                                    beat while bank S holds a bulk context, latency bound
+   top-latency-          z64c3      Latency loads interleaved with hard bulk loads beside
+   interleave                       decoding contexts, issue rate asserted
+   top-latency-          z64c3      The same with SOFT3 bulk loads
+   interleave-soft
+   top-lanes             default    Weight-4 columns on rows 0, 4, 8 and 12 and five rows that
+                                    pairwise share columns (any row from every lane)
+   top-weights           default    Columns of weight 1, 5, 9 and 20, hold 4
+   top-r95               default    8 x 160 rate-0.95 code with rows of 80 edges
+   top-limits            default    20 rows, 160 columns, 704 circulants, 296 slots, shifts 0
+                                    and Z - 1
+   top-hold-mix          default    Codes of hold 0 and 4 in the two code slots, jobs of both
+                                    in flight at once
+   top-z64-lanes,        z64        The same five codes at Z = 64, both code tables read back
+   top-z64-weights,                 in top-z64-hold-mix
+   top-z64-r95,
+   top-z64-limits,
+   top-z64-hold-mix
    unit-sched            several    Admission, deficits, bucket, bank S, chasing, stall stops,
                                     failed loads, bad heads, queue aborts
    ====================  =========  ==========================================================

@@ -26,26 +26,33 @@ bit for bit.
 ## Features
 
 - Offset min-sum flooding with 5-bit messages (4 to 6 by parameter), programmable
-  offset and v2c limit per code slot, early stop on a zero syndrome and a
-  per-job iteration cap.
-- Two code slots of up to 20 block rows, 160 block columns and 704 circulants,
-  loaded over APB as compiled slot tables.
+  offset and v2c limit per code slot, early stop on a zero syndrome, a per-job
+  iteration cap and a stall stop (STALL_PASSES).
+- Two code slots, each holding any code of up to 20 block rows, 160 block
+  columns and 704 circulants. Every lane reads and writes any block row, a
+  column of weight w issues in ceil(w / 4) slots, and a per-code hold of 0 to
+  4 cycles gives a split column its whole posterior.
 - NUM_CTX contexts (2 to 8) with their own channel, sign, save and
   hard-decision RAMs, sharing one pipeline through working banks F, B and S.
+- Hard and soft reads (SOFT1 to SOFT3), with soft planes merged in the channel
+  memory at one beat per cycle and mapped through a per-job copy of one of
+  eight LLR tables.
+- Every sense beat checked against its load tag, generation, plane and beat
+  index. Stray and stale beats are dropped and counted, a malformed load ends
+  ABORTED with reason INPUT once its beats are absorbed, and a silent one
+  with reason TIMEOUT.
 - Sixteen queues of eight descriptors with per-queue order, a per-queue full
-  vector on the descriptor port, and a reserved context for the latency class.
+  vector on the descriptor port, descriptor checks, queue abort that frees
+  only that queue's contexts, and a reserved context for the latency class.
 - Tagged 256-bit AXI4-Stream input and output in segments of up to 16 beats,
   with latency-class packets first at segment boundaries.
 - Deficit-weighted fair share charged per issued slot, a token bucket for the
   latency class, chasing of latency-class hard loads, and performance counters
   that measure issue rate, occupancy and per-queue charges at the ports.
-- Hard and soft reads (SOFT1 to SOFT3), with soft planes merged in the channel
-  memory at one beat per cycle, and a check of every sense beat against its
-  load.
+- An APB4 register file with code-slot in-use protection, error status,
+  interrupt and a C register header (sw/qld_regs.h).
 
-The stall stop, queue abort and the completion of jobs whose sense input
-failed are not built yet. The model already applies the stall rule. Every
-open item is listed in doc/known_issues.rst.
+Every open item is listed in doc/known_issues.rst.
 
 ## Layout
 
@@ -83,15 +90,18 @@ are the requirements' figures.
 
 | Figure | Result | Target | Measured by |
 |---|---|---|---|
-| Team's run, 400 hard frames at RBER 4e-3 | 400 CORRECTED, all bit-exact with the model, 535,924 cycles | bit-exact | ./obj/qld_sim command above |
-| Issue rate, two or more contexts occupied | 95.8% to 100% over the target scenarios | at least 90% | make target-util, target-share, target-latency |
+| Team's run, 400 hard frames at RBER 4e-3 | 400 CORRECTED, all bit-exact with the model, 548,476 cycles | bit-exact | ./obj/qld_sim command above |
+| Issue rate, two or more contexts occupied | 97.0% to 99.6% | at least 90% | make target-util, target-latency |
 | Issue rate, one context decoding alone | 91.7% | 144 of 158 cycles, 91.1% (budget) | make target-util |
-| Latency-class hard job beside capped 60-iteration bulk jobs | 1,845 cycles at 8 iterations | 1,840 | make target-latency (missed) |
-| Fair share, team's run over 20,000-cycle windows | worst 459% off (weight-1 queue) | within 10% | make target-share (missed) |
+| Latency-class hard job beside capped 60-iteration hard bulk jobs | 1,589 cycles at 7 iterations | 1,680 | make target-latency (hard-bulk) |
+| Latency-class hard job beside capped 60-iteration soft bulk jobs | 1,721 cycles at 8 iterations | 1,840 | make target-latency (soft-bulk) |
+| Fair share, two queues at 3:1 | worst 7.4% off | within 10% | make target-share-two |
+| Fair share, four queues at 4:2:1:1 and at 8:4:2:1 | worst 34.9% and 37.3% off | within 10% | make target-share-four, target-share-binary (missed) |
+| Fair share, team's run | worst 193.9% off (weight-1 queue) | within 10% | make target-share-team (missed) |
 | RBER at FER 1e-2, soft3, model against sum-product | 1.794e-2 against 1.937e-2 (ratio 0.926) | within 8% | make fer |
+| Full-size synthesis at 450 MHz, before placement | 2,036,893 cells, worst WC setup slack +511 ps, on an earlier tree | no negative slack | make synth (doc/synthesis.rst) |
+| RAM per context | 461,824 logical bits, 720,896 in macros, on an earlier tree | about 455 Kbit | make synth |
 
-| Full-size synthesis at 450 MHz, before placement | 2,036,893 cells, worst WC setup slack +511 ps | no negative slack | make synth (doc/synthesis.rst) |
-| RAM per context | 461,824 logical bits, 720,896 in macros | about 455 Kbit | make synth |
-
-The synthesis figures predate the fair-share logic, and make pnr has not been
-run (doc/synthesis.rst).
+The synthesis figures were taken before any-row lanes, holds, soft loads and
+abort were added, and make synth has not completed on the present RTL
+(doc/synthesis.rst and doc/known_issues.rst). @LAYOUT@
