@@ -11,6 +11,7 @@ module qld_ctxmem
     parameter  int unsigned MSG_W       = 5,
     parameter  int unsigned MAX_ROWS    = 20,
     parameter  int unsigned INDEX       = 0,
+    parameter  int unsigned FLOP_BITS   = 4096,
     localparam int unsigned SAVE_CHUNKS = save_chunks(Z, MSG_W, MAX_ROWS),
     localparam int unsigned SAVE_AW     = clog2_min1(SAVE_CHUNKS)
 ) (
@@ -117,7 +118,8 @@ module qld_ctxmem
   qld_ram_sp #(
       .WORDS     (MAX_COLS),
       .WIDTH     (CHAN_W),
-      .HOLD_RDATA(1'b0)
+      .HOLD_RDATA(1'b0),
+      .FLOP_BITS (FLOP_BITS)
   ) u_chan_ram (
       .clk_i  (clk_i),
       .en_i   (chan_en),
@@ -165,7 +167,8 @@ module qld_ctxmem
       qld_ram_sp #(
           .WORDS     (SIGN_BANK_DEPTH),
           .WIDTH     (Z),
-          .HOLD_RDATA(1'b0)
+          .HOLD_RDATA(1'b0),
+          .FLOP_BITS (FLOP_BITS)
       ) u_sign_ram (
           .clk_i  (clk_i),
           .en_i   (bank_en),
@@ -206,7 +209,8 @@ module qld_ctxmem
   qld_ram_sp #(
       .WORDS     (MAX_COLS),
       .WIDTH     (Z),
-      .HOLD_RDATA(1'b0)
+      .HOLD_RDATA(1'b0),
+      .FLOP_BITS (FLOP_BITS)
   ) u_hd_ram (
       .clk_i  (clk_i),
       .en_i   (hd_en),
@@ -240,7 +244,8 @@ module qld_ctxmem
   qld_ram_sp #(
       .WORDS     (SAVE_CHUNKS),
       .WIDTH     (SAVE_W),
-      .HOLD_RDATA(1'b0)
+      .HOLD_RDATA(1'b0),
+      .FLOP_BITS (FLOP_BITS)
   ) u_save_ram (
       .clk_i  (clk_i),
       .en_i   (save_en),

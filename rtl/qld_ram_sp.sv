@@ -12,6 +12,8 @@ module qld_ram_sp
     /* verilator lint_off UNUSEDPARAM */
     parameter  bit          HOLD_RDATA = 1'b1,
     /* verilator lint_on UNUSEDPARAM */
+    // Largest array kept in flops, at most the flow's limit of 4,096 bits
+    parameter  int unsigned FLOP_BITS  = 4096,
     localparam int unsigned ADDR_W     = clog2_min1(WORDS)
 ) (
     input  logic              clk_i,
@@ -22,9 +24,17 @@ module qld_ram_sp
     output logic [ WIDTH-1:0] rdata_o
 );
 
+  if (FLOP_BITS > 4096) begin : g_flop_bits_check
+    $error("qld_ram_sp: FLOP_BITS above the flow's 4,096-bit array limit");
+  end
+
 `ifdef SYNTHESIS
-  // Arrays of up to 4,096 bits stay in flops
-  localparam bit USE_MACRO = (WORDS * WIDTH) > 4096;
+  // A FLOP_BITS below 4,096 moves only arrays of at least MACRO_MIN_WORDS
+  // words into macros. A shallower array would fill a few words of every
+  // tile, so it stays in flops.
+  localparam int unsigned MACRO_MIN_WORDS = 32;
+  localparam bit USE_MACRO = ((WORDS * WIDTH) > 4096) ||
+      ((WORDS * WIDTH) > FLOP_BITS && WORDS >= MACRO_MIN_WORDS);
 
   // ---------------------------------------------------------------------------
   // Macro shape choice

@@ -11,7 +11,8 @@ module qld_top
     parameter int unsigned NUM_CTX    = 4,
     parameter int unsigned MSG_W      = 5,
     parameter int unsigned NUM_QUEUES = 16,
-    parameter int unsigned MAX_ROWS   = 20
+    parameter int unsigned MAX_ROWS   = 20,
+    parameter int unsigned FLOP_BITS  = 4096
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -410,10 +411,11 @@ module qld_top
 
   for (genvar ctx = 0; ctx < NUM_CTX; ctx++) begin : g_ctx
     qld_ctxmem #(
-        .Z       (Z),
-        .MSG_W   (MSG_W),
-        .MAX_ROWS(MAX_ROWS),
-        .INDEX   (ctx)
+        .Z        (Z),
+        .MSG_W    (MSG_W),
+        .MAX_ROWS (MAX_ROWS),
+        .INDEX    (ctx),
+        .FLOP_BITS(FLOP_BITS)
     ) u_ctxmem (
         .clk_i          (clk_i),
         .rst_ni         (rst_ni),
