@@ -4,6 +4,7 @@
 
 QLD_ROOT   := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 QLD_BUILD  ?= default
+QLD_UNIT   ?= qld_top
 
 # The flow expands every variable it can see, so the build table is read
 # with sed rather than included with its helper functions.
@@ -13,13 +14,26 @@ ifneq ($(words $(QLD_PARAMS)),5)
   $(error unknown build '$(QLD_BUILD)' in dv/builds.mk)
 endif
 
+# The context RAMs of the layout build are made macros, as they are at full
+# size, where every one of them is over the 4,096-bit limit.
+QLD_FLOP_BITS_layout := 1024
+QLD_FLOP_BITS        := $(or $(QLD_FLOP_BITS_$(QLD_BUILD)),4096)
+
+# A unit is laid out alone under its own name. slang ignores a parameter that
+# the unit does not have, so every unit gets the whole list.
+ifeq ($(QLD_UNIT),qld_top)
+  QLD_VARIANT := $(QLD_BUILD)
+else
+  QLD_VARIANT := $(QLD_BUILD)-$(patsubst qld_%,%,$(QLD_UNIT))
+endif
+
 # -----------------------------------------------------------------------------
 # Design
 # -----------------------------------------------------------------------------
 export PLATFORM             = asap7
-export DESIGN_NAME          = qld_top
+export DESIGN_NAME          = $(QLD_UNIT)
 export DESIGN_NICKNAME      = qld
-export FLOW_VARIANT         = $(QLD_BUILD)
+export FLOW_VARIANT         = $(QLD_VARIANT)
 
 export VERILOG_FILES       := $(addprefix $(QLD_ROOT)/,$(shell grep -v '^+' $(QLD_ROOT)/rtl/qld.f))
 export VERILOG_INCLUDE_DIRS = $(QLD_ROOT)/rtl
@@ -27,7 +41,10 @@ export VERILOG_TOP_PARAMS   = Z          $(word 1,$(QLD_PARAMS)) \
                               NUM_CTX    $(word 2,$(QLD_PARAMS)) \
                               MSG_W      $(word 3,$(QLD_PARAMS)) \
                               NUM_QUEUES $(word 4,$(QLD_PARAMS)) \
-                              MAX_ROWS   $(word 5,$(QLD_PARAMS))
+                              MAX_ROWS   $(word 5,$(QLD_PARAMS)) \
+                              FLOP_BITS  $(QLD_FLOP_BITS) \
+                              INV_W      $(word 3,$(QLD_PARAMS)) \
+                              FWD_W      $(shell echo $$(($(word 3,$(QLD_PARAMS)) + 1)))
 export SDC_FILE             = $(QLD_ROOT)/syn/constraints.sdc
 
 # -----------------------------------------------------------------------------

@@ -1,8 +1,8 @@
 # =============================================================================
-# constraints.sdc : clock and port timing for qld_top
+# constraints.sdc : clock and port timing for qld_top and its units
 # =============================================================================
 
-current_design qld_top
+current_design $::env(DESIGN_NAME)
 
 # -----------------------------------------------------------------------------
 # Clock, 450 MHz

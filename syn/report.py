@@ -11,8 +11,10 @@ from pathlib import Path
 
 PLATFORM = "asap7"
 DESIGN = "qld"
+TOP = "qld_top"
 CTX_SCOPE = "g_ctx[0].u_ctxmem"
 PATHS_SHOWN = 10
+DRC_METRIC = "detailedroute__route__drc_errors"
 
 
 class ReportError(Exception):
@@ -283,20 +285,43 @@ def print_timing(reports, stage):
 # -----------------------------------------------------------------------------
 # Routing
 # -----------------------------------------------------------------------------
-def print_routing(reports, figures):
-    drc = need(reports / "5_route_drc.rpt").read_text()
-    violations = len(re.findall(r"^\s*violation type", drc, re.MULTILINE))
+def read_routing(logs, figures):
+    metrics = json.loads(need(logs / "5_2_route.json").read_text())
+    if DRC_METRIC not in metrics:
+        raise ReportError(f"5_2_route.json has no {DRC_METRIC}")
     for key in [("nets", "routed"), ("nets", "open")]:
         if key not in figures:
             raise ReportError(f"no count of {key[1]} nets")
+    return {"routed": figures[("nets", "routed")], "open": figures[("nets", "open")],
+            "drc": int(metrics[DRC_METRIC])}
 
+
+def print_routing(routing):
     section("Routing")
     rows = [
-        ["Routed nets", figures[("nets", "routed")]],
-        ["Unrouted nets", figures[("nets", "open")]],
-        ["Router DRC violations", violations],
+        ["Routed nets", routing["routed"]],
+        ["Unrouted nets", routing["open"]],
+        ["Router DRC violations", routing["drc"]],
     ]
     print(table(["Item", "Count"], rows, "lr"))
+
+
+# -----------------------------------------------------------------------------
+# Sign-off criteria
+# -----------------------------------------------------------------------------
+def failures(figures, routing):
+    found = []
+    if routing["routed"] == 0:
+        found.append("no routed net")
+    if routing["open"]:
+        found.append(f"{routing['open']} unrouted nets")
+    if routing["drc"]:
+        found.append(f"{routing['drc']} router DRC violations")
+    for scene in ["WC", "BC"]:
+        for check in ["setup", "hold"]:
+            if figures[(scene, check)] < 0:
+                found.append(f"negative {check} slack at {scene}")
+    return found
 
 
 # -----------------------------------------------------------------------------
@@ -332,33 +357,94 @@ def print_runs(logs, stage):
 
 
 # -----------------------------------------------------------------------------
+# Summary of the unit layouts
+# -----------------------------------------------------------------------------
+def variant(build, unit):
+    return build if unit == TOP else f"{build}-{unit.removeprefix('qld_')}"
+
+
+def print_summary(work, build, units):
+    rows = []
+    errors = []
+    for unit in units:
+        name = variant(build, unit)
+        reports = work / "reports" / PLATFORM / DESIGN / name
+        logs = work / "logs" / PLATFORM / DESIGN / name
+        try:
+            total, _, _ = read_cells(reports)
+            figures = read_timing(reports, "final")
+            for scene in ["WC", "BC"]:
+                for check in ["setup", "hold"]:
+                    if (scene, check) not in figures:
+                        raise ReportError(f"no {check} slack at {scene}")
+            routing = read_routing(logs, figures)
+        except (ReportError, KeyError, ValueError) as error:
+            errors.append(f"{unit}: {error}")
+            rows.append([unit] + ["-"] * 8 + ["missing"])
+            continue
+        found = failures(figures, routing)
+        errors.extend(f"{unit}: {text}" for text in found)
+        rows.append([unit, total, routing["routed"], routing["open"], routing["drc"]] +
+                    [f"{figures[key]:.1f}" for key in
+                     [("WC", "setup"), ("WC", "hold"), ("BC", "setup"), ("BC", "hold")]] +
+                    ["fail" if found else "pass"])
+
+    section(f"Unit layouts, build {build}")
+    print(table(["Unit", "Cells", "Routed", "Unrouted", "DRC", "WC setup", "WC hold",
+                 "BC setup", "BC hold", "Result"], rows, "lrrrrrrrrl"))
+    print()
+    print("Slack in ps. Cells are counted after synthesis.")
+    for error in errors:
+        print(f"error: {error}", file=sys.stderr)
+    return 1 if errors else 0
+
+
+# -----------------------------------------------------------------------------
 # Main
 # -----------------------------------------------------------------------------
 def main():
     parser = argparse.ArgumentParser(description="Print the figures of an OpenROAD flow run")
     parser.add_argument("--work", type=Path, required=True, help="flow WORK_HOME")
     parser.add_argument("--build", required=True, help="build name from dv/builds.mk")
-    parser.add_argument("--stage", choices=["synth", "final"], required=True)
+    parser.add_argument("--unit", default=TOP, help="design laid out, qld_top or one unit")
+    parser.add_argument("--stage", choices=["synth", "final"])
+    parser.add_argument("--summary", nargs="+", metavar="UNIT",
+                        help="one line per unit layout instead of one run")
     args = parser.parse_args()
 
-    reports = args.work / "reports" / PLATFORM / DESIGN / args.build
-    results = args.work / "results" / PLATFORM / DESIGN / args.build
-    logs = args.work / "logs" / PLATFORM / DESIGN / args.build
+    if args.summary:
+        return print_summary(args.work, args.build, args.summary)
+    if not args.stage:
+        parser.error("--stage or --summary is required")
 
-    print(f"qld_top, build {args.build}, {'synthesis' if args.stage == 'synth' else 'layout'}")
+    name = variant(args.build, args.unit)
+    reports = args.work / "reports" / PLATFORM / DESIGN / name
+    results = args.work / "results" / PLATFORM / DESIGN / name
+    logs = args.work / "logs" / PLATFORM / DESIGN / name
+
+    print(f"{args.unit}, build {args.build}, {'synthesis' if args.stage == 'synth' else 'layout'}")
     try:
         if args.stage == "synth":
             print_cells(reports)
-            print_context_bits(args.work, args.build, results)
+            if args.unit == TOP:
+                print_context_bits(args.work, args.build, results)
             print_timing(reports, "synth")
-        else:
-            figures = print_timing(reports, "final")
-            print_routing(reports, figures)
+            print_runs(logs, args.stage)
+            return 0
+
+        print_cells(reports)
+        figures = print_timing(reports, "final")
+        routing = read_routing(logs, figures)
+        print_routing(routing)
         print_runs(logs, args.stage)
     except (ReportError, KeyError, ValueError) as error:
         print(f"error: {error}", file=sys.stderr)
         return 1
-    return 0
+
+    found = failures(figures, routing)
+    section("Sign-off")
+    print("pass" if not found else "fail: " + ", ".join(found))
+    return 1 if found else 0
 
 
 if __name__ == "__main__":

@@ -2,18 +2,23 @@
 # synth.mk : synthesis, timing and layout in the OpenROAD flow
 # =============================================================================
 
-SYN_HOME   := $(CURDIR)/build/syn
+SYN_HOME   ?= $(abspath $(OBJ))/syn
 SYN_CONFIG := $(CURDIR)/syn/config.mk
 SYN_CORES  ?= 4
-SYN_REPORT := python3 syn/report.py --work $(SYN_HOME)
+SYN_REPORT  = python3 syn/report.py --work $(SYN_HOME)
+
+# Units laid out one by one at the layout build, largest first
+PNR_UNITS  := qld_cnu qld_vnu qld_sched qld_intake qld_ctxmem qld_perm qld_seq qld_out \
+              qld_llrmap
+PNR_RUNS   := $(patsubst qld_%,pnr-%,$(PNR_UNITS))
 
 # The flow runs as a make of its own. MAKEFLAGS is cleared so that the options
 # of this make (jobs, variables) do not leak into it.
 syn_flow = MAKEFLAGS= TMPDIR=/tmp nice make -f $(FLOW_HOME)/Makefile \
            DESIGN_CONFIG=$(SYN_CONFIG) WORK_HOME=$(SYN_HOME) NUM_CORES=$(SYN_CORES) \
-           QLD_BUILD=$(1)
+           QLD_BUILD=$(1) QLD_UNIT=$(or $(2),qld_top)
 
-.PHONY: synth synth-layout pnr syn-check
+.PHONY: synth synth-layout pnr syn-check $(PNR_RUNS)
 
 syn-check:
 	@test -n "$(FLOW_HOME)" -a -f "$(FLOW_HOME)/Makefile" || \
@@ -102,10 +107,18 @@ synth-layout: syn-check $(SYN_HOME)/timing.tcl
 	$(call syn_synth,layout)
 
 # -----------------------------------------------------------------------------
-# Layout through route at the layout size
+# Layout through route, unit by unit at the layout build
 # -----------------------------------------------------------------------------
-pnr: syn-check $(SYN_HOME)/timing.tcl
-	$(call syn_synth,layout)
-	$(call syn_flow,layout) finish
-	$(call syn_flow,layout) run RUN_SCRIPT=$(SYN_HOME)/timing.tcl QLD_STAGE=final RUN_LOG_NAME_STEM=qld_timing_final
-	set -o pipefail; $(SYN_REPORT) --build layout --stage final | tee $(SYN_HOME)/layout/pnr_report.txt
+# Each unit runs synthesis to route in a flow variant of its own, so units can
+# run in parallel (make -j2 pnr). The summary fails unless every unit routed
+# clean and met setup and hold at both corners.
+$(PNR_RUNS): pnr-%: syn-check $(SYN_HOME)/timing.tcl
+	@mkdir -p $(SYN_HOME)/layout-$*
+	$(call syn_flow,layout,qld_$*) finish
+	$(call syn_flow,layout,qld_$*) run RUN_SCRIPT=$(SYN_HOME)/timing.tcl QLD_STAGE=final RUN_LOG_NAME_STEM=qld_timing_final
+	set -o pipefail; $(SYN_REPORT) --build layout --unit qld_$* --stage final | \
+	  tee $(SYN_HOME)/layout-$*/pnr_report.txt
+
+pnr: $(PNR_RUNS)
+	set -o pipefail; $(SYN_REPORT) --build layout --summary $(PNR_UNITS) | \
+	  tee $(SYN_HOME)/pnr_summary.txt
