@@ -26,9 +26,16 @@ set in_min  30
 set out_max [expr {round($clk_period * 0.30)}]
 set out_min 0
 
+# The delays are measured from the clock pin of one of the design's own flops,
+# because the neighbour's flop hangs on the same balanced tree. Measured from
+# the ideal edge, a port that feeds a flop directly fails hold by the whole
+# insertion delay (about 200 ps at WC) once the tree is built. Before clock
+# tree synthesis the clock is ideal and the reference adds nothing.
+set port_reference [lindex [all_registers -edge_triggered -clock_pins] 0]
+
 set data_inputs [all_inputs -no_clocks]
 
-set_input_delay  -clock $clk_name -max $in_max  $data_inputs
-set_input_delay  -clock $clk_name -min $in_min  $data_inputs
-set_output_delay -clock $clk_name -max $out_max [all_outputs]
-set_output_delay -clock $clk_name -min $out_min [all_outputs]
+set_input_delay  -clock $clk_name -reference_pin $port_reference -max $in_max  $data_inputs
+set_input_delay  -clock $clk_name -reference_pin $port_reference -min $in_min  $data_inputs
+set_output_delay -clock $clk_name -reference_pin $port_reference -max $out_max [all_outputs]
+set_output_delay -clock $clk_name -reference_pin $port_reference -min $out_min [all_outputs]

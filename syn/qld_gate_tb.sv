@@ -97,7 +97,7 @@ module qld_gate_tb
     for (int unsigned bit_index = 0; bit_index < width; bit_index++) begin
       if (value[bit_index] !== 1'b0 && value[bit_index] !== 1'b1) begin
         if (errors < 20) begin
-          $display("%0t ns: %s unknown (%b)", $time / 1ns, name, value[width-1:0]);
+          $display("%0t ns: %s bit %0d unknown", $time / 1ns, name, bit_index);
         end
         errors++;
         return;

@@ -18,7 +18,7 @@ syn_flow = MAKEFLAGS= TMPDIR=/tmp nice make -f $(FLOW_HOME)/Makefile \
            DESIGN_CONFIG=$(SYN_CONFIG) WORK_HOME=$(SYN_HOME) NUM_CORES=$(SYN_CORES) \
            QLD_BUILD=$(1) QLD_UNIT=$(or $(2),qld_top)
 
-.PHONY: synth synth-layout pnr syn-check $(PNR_RUNS)
+.PHONY: synth synth-layout pnr gls syn-check $(PNR_RUNS)
 
 syn-check:
 	@test -n "$(FLOW_HOME)" -a -f "$(FLOW_HOME)/Makefile" || \
@@ -119,6 +119,28 @@ $(PNR_RUNS): pnr-%: syn-check $(SYN_HOME)/timing.tcl
 	set -o pipefail; $(SYN_REPORT) --build layout --unit qld_$* --stage final | \
 	  tee $(SYN_HOME)/layout-$*/pnr_report.txt
 
-pnr: $(PNR_RUNS)
+pnr: $(PNR_RUNS) gls
 	set -o pipefail; $(SYN_REPORT) --build layout --summary $(PNR_UNITS) | \
 	  tee $(SYN_HOME)/pnr_summary.txt
+
+# -----------------------------------------------------------------------------
+# Gate-level reset from X
+# -----------------------------------------------------------------------------
+# Icarus runs the layout-build netlist of make synth-layout on the ASAP7 cell
+# models and the fakeram models of syn/qld_fakeram.v.
+IVERILOG      ?= iverilog
+VVP           ?= vvp
+GLS_NETLIST    = $(SYN_HOME)/results/asap7/qld/layout/1_2_yosys.v
+GLS_CELLS      = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v)
+GLS_QUEUES     = $(call build_word,layout,4)
+
+gls: synth-layout
+	@command -v $(IVERILOG) > /dev/null || { echo "error: $(IVERILOG) not found" >&2; exit 1; }
+	@test -n "$(GLS_CELLS)" || { echo "error: ASAP7 cell models not found under FLOW_HOME" >&2; exit 1; }
+	@mkdir -p $(SYN_HOME)/gls
+	$(IVERILOG) -g2012 -s qld_gate_tb -P qld_gate_tb.NUM_QUEUES=$(GLS_QUEUES) \
+	  -o $(SYN_HOME)/gls/qld_gate.vvp rtl/qld_pkg.sv $(GLS_CELLS) syn/qld_fakeram.v \
+	  $(GLS_NETLIST) syn/qld_gate_tb.sv 2> $(SYN_HOME)/gls/compile.log || \
+	  { cat $(SYN_HOME)/gls/compile.log >&2; exit 1; }
+	set -o pipefail; $(VVP) -n $(SYN_HOME)/gls/qld_gate.vvp | tee $(SYN_HOME)/gls/run.log
+	grep -q '^PASS' $(SYN_HOME)/gls/run.log
