@@ -51,10 +51,8 @@ that are not built yet are listed too, because the requirements ask for them.
         1.2e-2) holds no FER crossing                     to 2.05e-2
    15   make elab runs at the layout and z64 builds in    Yosys takes about nine minutes on qld_cnu alone at Z = 256, so the
         CI                                                default build is checked by make elab-default outside CI
-   16   make synth predates the fair-share logic, and     The full-size run took two hours on the tree before qld_share was
-        make pnr has not run on the design                added. The layout build synthesizes to 244,343 cells, far above
-                                                          the 40,000 cells that route here, so a smaller layout
-                                                          configuration or a unit-by-unit layout is needed
+   16   make synth predates the fair-share logic          The full-size run took two hours on the tree before qld_share was
+                                                          added
    17   An APB read of the table of an enabled code slot  The sequencer grants table access only between slot fetches
         can wait up to one pass (about 297 cycles)
    18   No top-level test pauses a chased load, and none  The chase abandon rule and the bank-S rule behind these cases are
@@ -67,4 +65,7 @@ that are not built yet are listed too, because the requirements ask for them.
                                                           boundary. Found by reasoning, not measured at the top level
    20   Codes with a hold above 0 have not run at the     qld_cnu, qld_sched and the model take the hold in other changes.
         top level                                         The hold timing is measured by unit-vnu only
+   21   The synthesized netlist has not run a top-level   The top-level tests run in the Verilator harness, which cannot
+        test                                              simulate the UDP flop models of the ASAP7 cells. make gls checks
+                                                          only the reset from X, in Icarus
    ===  ================================================  ==================================================================

@@ -5,24 +5,101 @@ Quinebaug-LDPC Synthesis
 1. Flow
 =======
 
-make synth runs the synthesis of the stock OpenROAD flow on ASAP7 for the
-default build (Z = 256, four contexts, 5-bit messages, 16 queues, MAX_ROWS =
-20) at 450 MHz (2,222 ps), followed by an OpenSTA run at the slow (WC) and
-fast (BC) corners. syn/config.mk and syn/constraints.sdc hold the set-up. The
-SDC sets maximum input and output delays of 30% of the period and separate
-minimum delays on every port. qld_ram_sp maps every array over 4,096 bits to
-fakeram7 macros. make synth-layout runs the same at the layout build (Z = 16,
-two contexts, MAX_ROWS = 8).
+The block is synthesized and laid out with the stock OpenROAD flow on ASAP7 at
+450 MHz (2,222 ps). syn/config.mk and syn/constraints.sdc hold the only
+set-up, and every target in Table 1 uses both. Timing is checked at the slow
+(WC) and fast (BC) corners. The SDC gives every port a maximum delay of 30% of
+the period and a separate minimum delay (30 ps on inputs, 0 ps on outputs).
+qld_ram_sp maps every array over 4,096 bits to fakeram7 macros, and an array
+over its FLOP_BITS parameter as well when it has at least 32 words.
 
-2. Results
+Table 1 lists the targets.
+
+.. table:: Table 1. Synthesis and layout targets
+
+   ==================  ==================================================================
+   Target              Run
+   ==================  ==================================================================
+   make synth          qld_top at the default build, synthesis and timing before
+                       placement
+   make synth-layout   qld_top at the layout build (Z = 16, two contexts, MAX_ROWS = 8)
+                       with FLOP_BITS = 1,024, synthesis and timing before placement
+   make pnr            Every unit alone at the layout build, synthesis to detailed
+                       route, then make gls and a summary of all units
+   make pnr-UNIT       One unit of make pnr (for example make pnr-cnu)
+   make gls            The netlist of make synth-layout in Icarus, reset from X
+   ==================  ==================================================================
+
+make pnr fails unless every unit has every net routed, no router DRC
+violation and no negative setup or hold slack at WC and BC. A report that is
+missing or lacks one of these figures fails the target too. The flow works in
+$(OBJ)/syn, where each unit's figures are written to
+layout-UNIT/pnr_report.txt and the summary to pnr_summary.txt. make pnr runs
+the units in turn, and make -j2 pnr runs two at a time. SYN_CORES sets the
+threads of each run (4 by default).
+
+2. Layout Plan
+==============
+
+The layout build synthesizes to 254,698 cells when every RAM of 4,096 bits or
+less stays in flops (make synth-layout at commit 44b9f2e). Most of them are
+the context RAMs. At Z = 16 the sign and hard-decision RAMs hold 1,408 and
+2,560 bits, so they are built from flops, while at full size every context RAM
+is a macro. The layout build therefore sets FLOP_BITS to 1,024, which puts the
+sign and hard-decision RAMs into fakeram7_64x21 macros as at full size. The
+save RAM has only two words of 1,024 bits at this size and stays in flops.
+That brings the block to 128,576 cells.
+
+This is still three times the 40,000 cells past which the requirements allow a
+reduced size or a unit-by-unit layout, and about four times what routes in an
+hour here. make pnr therefore lays out the units one by one at the layout
+build, from the same config.mk and constraints.sdc. qld_top itself adds only
+the wiring between the units and a little glue logic, which are not laid out.
+Table 2 gives the cells of every unit after synthesis.
+
+.. table:: Table 2. Cells per unit at the layout build (synthesis step of make pnr)
+
+   ==========  ======  ========  =====================================================
+   Unit        Cells   Macros    Main contents
+   ==========  ======  ========  =====================================================
+   qld_cnu     47,344  none      Banks F, B and S of 8 x 16 check states, row and lane
+                                 selects, c2v and accumulation
+   qld_vnu     15,159  none      Posterior, v2c, hold stage, flip count
+   qld_ctxmem  14,690  21        Save RAM in flops, port muxes. Chan in 2
+                                 fakeram7_128x64, sign and hd in 19 fakeram7_64x21
+   qld_sched   12,322  none      Context table, fair-share arithmetic (qld_share)
+   qld_intake  11,734  none      Registers, descriptor FIFOs, LLR tables
+   qld_perm     7,961  none      Four inverse and four forward rotators
+   qld_seq      6,526  8         Slot issue. Code tables in 8 fakeram7_128x64
+   qld_out      2,547  none      Completion order, status records
+   qld_llrmap   1,266  none      Beat parser, LLR mapping
+   ==========  ======  ========  =====================================================
+
+qld_cnu is itself past 40,000 cells, because its working banks and their
+any-row selects grow with MAX_ROWS x Z. It is laid out at the layout build like
+the other units.
+
+Timing of a unit alone depends on the SDC's port budget. The port delays are
+measured from the clock pin of one of the unit's own flops (-reference_pin),
+because in the block the neighbour's flop hangs on the same clock tree. From
+the ideal clock edge, a port that feeds a flop directly fails hold by the whole
+insertion delay once the tree is built (about 200 ps at WC in qld_vnu), and
+the hold repair of the flow ran out of buffers on qld_vnu, qld_cnu and
+qld_ctxmem. Before clock tree synthesis the clock is ideal and the reference
+makes no difference.
+
+3. Results
 ==========
 
-The figures of Table 1 were measured by make synth on the tree at commit
+3.1 Full Size
+-------------
+
+The figures of Table 3 were measured by make synth on the tree at commit
 e865692, which holds every unit before the fair-share scheduler was added.
 They are taken before placement, with ideal clocks and no wire parasitics, so
 the slack is optimistic.
 
-.. table:: Table 1. Full-size synthesis (make synth)
+.. table:: Table 3. Full-size synthesis (make synth)
 
    ==========================================  ==========================================
    Item                                        Value
@@ -37,9 +114,9 @@ the slack is optimistic.
    Run time and peak memory                    2 h 8 min, 7.5 GB
    ==========================================  ==========================================
 
-Table 2 gives the RAM bits of one context, logical and as mapped to macros.
+Table 4 gives the RAM bits of one context, logical and as mapped to macros.
 
-.. table:: Table 2. RAM bits per context at the default build
+.. table:: Table 4. RAM bits per context at the default build
 
    =====  ==============  ==============  ===========================
    RAM    Logical bits    Macro bits      Macros
@@ -52,15 +129,60 @@ Table 2 gives the RAM bits of one context, logical and as mapped to macros.
    =====  ==============  ==============  ===========================
 
 The macro bits are 56% above the logical bits, because the 88-word sign banks
-and the 75-word save RAM fill 128-word macros. make synth-layout gives 244,343
-cells, 48,532 flops and 12 fakeram7_128x64 macros with +715 ps of setup slack
-at WC.
+and the 75-word save RAM fill 128-word macros.
 
-3. Layout
-=========
+3.2 Layout Build
+----------------
 
-make pnr has not been run on the design. The layout build is still about six
-times the 40,000 cells above which the requirements ask for reduced sizes or a
-unit-by-unit layout, mostly because the context RAMs of that build stay in
-flops. Both the choice of a smaller layout configuration and the timing of the
-fair-share logic added after this run are open (doc/known_issues.rst).
+The figures of Table 5 were measured by make synth-layout on the tree at
+commit 44b9f2e with this flow set-up and the FLOP_BITS parameter applied,
+because the code-table change after that commit did not yet build in every
+unit.
+
+.. table:: Table 5. Layout-build synthesis (make synth-layout)
+
+   ==========================================  ==========================================
+   Item                                        Value
+   ==========================================  ==========================================
+   Cells                                       128,576
+   Flops                                       22,712
+   Macros                                      12 fakeram7_128x64, 38 fakeram7_64x21
+   Standard-cell and macro area                24,341 um2
+   Worst setup slack at WC                     +587 ps (paddr_i to the LLR tables)
+   Run time and peak memory                    8 min, 0.6 GB
+   ==========================================  ==========================================
+
+3.3 Unit Layouts
+----------------
+
+make pnr was started on the tree at commit 44b9f2e with this flow set-up
+and the FLOP_BITS parameter applied. Its results are not in yet.
+
+3.4 Gate Level
+--------------
+
+make gls runs the qld_top netlist of make synth-layout in Icarus on the ASAP7
+cell models and the macro models of syn/qld_fakeram.v. A macro model returns X
+except in the cycle after a read. The testbench starts every flop and macro
+word at X, holds reset low for eight cycles with every input idle, and then
+checks at every cycle for 2,000 cycles that pready_o, pslverr_o,
+desc_ready_o, desc_full_o, sreq_valid_o, s_axis_tready_o, m_axis_tvalid_o and
+irq_o are known (and sreq_o, m_axis_tuser_o and m_axis_tlast_o while their
+valid is high). It then reads the ID register.
+
+make gls has not completed yet.
+
+The top-level test on the netlist that the requirements also ask for is not
+run yet (doc/known_issues.rst).
+
+4. Limits of the Results
+========================
+
+The fakeram models have one timing view, which is used at both corners, and no
+layout, so their GDS cells stay empty. OpenSTA warns (STA-1111) that the
+fast-corner library of the platform has timing groups on the XOR, XNOR and
+half-adder cells that the slow-corner library lacks. This was not analysed
+further.
+
+The unit layouts do not time the wires between units. Each unit gets 70% of
+the period for its own part of a path that crosses a port.

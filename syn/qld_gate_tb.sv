@@ -13,6 +13,7 @@ module qld_gate_tb
 
   localparam time PERIOD = 10ns;
   localparam logic [APB_DW-1:0] ID_VALUE = 32'h514C_4401;
+  localparam int unsigned APB_WAIT_LIMIT = 16;
 
   logic                                   clk = 1'b0;
   logic                                   rst_n = 1'bx;
@@ -134,8 +135,18 @@ module qld_gate_tb
     paddr <= address;
     @(posedge clk);
     penable <= 1'b1;
-    do @(posedge clk); while (pready !== 1'b1);
+    for (int unsigned wait_cycles = 0; wait_cycles < APB_WAIT_LIMIT; wait_cycles++) begin
+      @(negedge clk);
+      if (pready === 1'b1) begin
+        break;
+      end
+    end
+    if (pready !== 1'b1) begin
+      $display("APB read of %h got no pready", address);
+      errors++;
+    end
     data = prdata;
+    @(posedge clk);
     psel    <= 1'b0;
     penable <= 1'b0;
   endtask

@@ -86,9 +86,13 @@ are the requirements' figures.
 | Latency-class hard job beside capped 60-iteration bulk jobs | 1,665 cycles at 7 iterations | 1,680 | make target-latency |
 | Fair share, team's run over 20,000-cycle windows | worst 459% off (weight-1 queue) | within 10% | make target-share (missed) |
 | RBER at FER 1e-2, soft3, model against sum-product | 1.794e-2 against 1.937e-2 (ratio 0.926) | within 8% | make fer |
-
 | Full-size synthesis at 450 MHz, before placement | 2,036,893 cells, worst WC setup slack +511 ps | no negative slack | make synth (doc/synthesis.rst) |
 | RAM per context | 461,824 logical bits, 720,896 in macros | about 455 Kbit | make synth |
+| Layout build synthesis at 450 MHz, before placement | 128,576 cells, worst WC setup slack +587 ps | no negative slack | make synth-layout |
+| Unit layouts at the layout build | not complete | every net routed, no router DRC violation, no negative slack at WC and BC | make pnr |
 
-The synthesis figures predate the fair-share logic, and make pnr has not been
-run (doc/synthesis.rst).
+The full-size synthesis predates the fair-share logic. make pnr lays out the
+block unit by unit at the layout build (Z = 16, two contexts, MAX_ROWS = 8),
+because the whole block is 128,576 cells at that size. The layout-build
+figures were measured on the tree at commit 44b9f2e with the flow set-up of
+syn/ and the FLOP_BITS parameter applied (doc/synthesis.rst).
