@@ -89,6 +89,7 @@ are the requirements' figures.
 | Full-size synthesis at 450 MHz, before placement | 2,036,893 cells, worst WC setup slack +511 ps | no negative slack | make synth (doc/synthesis.rst) |
 | RAM per context | 461,824 logical bits, 720,896 in macros | about 455 Kbit | make synth |
 | Layout build synthesis at 450 MHz, before placement | 128,576 cells, worst WC setup slack +587 ps | no negative slack | make synth-layout |
+| Gate-level reset from X, layout build netlist in Icarus | every control output known for 2,000 cycles | every control output known | make gls |
 | Unit layouts at the layout build | not complete | every net routed, no router DRC violation, no negative slack at WC and BC | make pnr |
 
 The full-size synthesis predates the fair-share logic. make pnr lays out the
