@@ -172,9 +172,9 @@ valid is high). It then reads the ID register.
 
 make gls passed on the tree at commit 44b9f2e with this flow set-up and the
 FLOP_BITS parameter applied. Every checked output was known in all 2,000
-cycles, and the ID register read 0x514C_4401. The same testbench with reset
-held at X instead of low fails, with 434 unknown values, so the check can
-fail.
+cycles, and the ID register read 0x514C_4401. A copy of the testbench that
+holds reset at X instead of low fails with 434 unknown values, so the check
+can fail.
 
 The top-level test on the netlist that the requirements also ask for is not
 run yet (doc/known_issues.rst).

@@ -14,13 +14,14 @@ ifneq ($(words $(QLD_PARAMS)),5)
   $(error unknown build '$(QLD_BUILD)' in dv/builds.mk)
 endif
 
-# The context RAMs of the layout build are made macros, as they are at full
-# size, where every one of them is over the 4,096-bit limit.
+# The layout build puts its sign and hard-decision RAMs into macros, as at
+# full size, where every context RAM is over the 4,096-bit limit.
 QLD_FLOP_BITS_layout := 1024
 QLD_FLOP_BITS        := $(or $(QLD_FLOP_BITS_$(QLD_BUILD)),4096)
 
 # A unit is laid out alone under its own name. slang ignores a parameter that
-# the unit does not have, so every unit gets the whole list.
+# the unit does not have, so every unit gets the whole list, which includes
+# the widths that qld_top gives qld_perm (INV_W, FWD_W).
 ifeq ($(QLD_UNIT),qld_top)
   QLD_VARIANT := $(QLD_BUILD)
 else
