@@ -110,8 +110,8 @@ synth-layout: syn-check $(SYN_HOME)/timing.tcl
 # Layout through route, unit by unit at the layout build
 # -----------------------------------------------------------------------------
 # Each unit runs synthesis to route in a flow variant of its own, so units can
-# run in parallel (make -j2 pnr). The summary fails unless every unit routed
-# clean and met setup and hold at both corners.
+# run in parallel (make -j2 pnr). A unit fails unless it routed clean and met
+# setup and hold at both corners.
 $(PNR_RUNS): pnr-%: syn-check $(SYN_HOME)/timing.tcl
 	@mkdir -p $(SYN_HOME)/layout-$*
 	$(call syn_flow,layout,qld_$*) finish
@@ -119,9 +119,13 @@ $(PNR_RUNS): pnr-%: syn-check $(SYN_HOME)/timing.tcl
 	set -o pipefail; $(SYN_REPORT) --build layout --unit qld_$* --stage final | \
 	  tee $(SYN_HOME)/layout-$*/pnr_report.txt
 
-pnr: $(PNR_RUNS) gls
+# The summary is printed even when a unit fails, and then fails too
+pnr: syn-check $(SYN_HOME)/timing.tcl
+	status=0; \
+	$(MAKE) --no-print-directory -k $(PNR_RUNS) gls || status=1; \
 	set -o pipefail; $(SYN_REPORT) --build layout --summary $(PNR_UNITS) | \
-	  tee $(SYN_HOME)/pnr_summary.txt
+	  tee $(SYN_HOME)/pnr_summary.txt || status=1; \
+	exit $$status
 
 # -----------------------------------------------------------------------------
 # Gate-level reset from X
