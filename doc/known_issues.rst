@@ -68,4 +68,8 @@ that are not built yet are listed too, because the requirements ask for them.
    21   The synthesized netlist has not run a top-level   The top-level tests run in the Verilator harness, which cannot
         test                                              simulate the UDP flop models of the ASAP7 cells. make gls checks
                                                           only the reset from X, in Icarus
+   22   make pnr has not run to the end, and its unit     qld_cnu (about 48,000 cells) was stopped in detailed route, and
+        layouts ran on the tree before the code-table     qld_intake, qld_perm and qld_seq had not finished. The
+        change                                            code-table change on main did not yet build in every unit
+                                                          (doc/synthesis.rst, section 3.3)
    ===  ================================================  ==================================================================

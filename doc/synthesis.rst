@@ -155,8 +155,39 @@ unit.
 3.3 Unit Layouts
 ----------------
 
-make pnr was started on the tree at commit 44b9f2e with this flow set-up
-and the FLOP_BITS parameter applied. Its results are not in yet.
+The unit layouts of Table 6 ran on the tree at commit 44b9f2e with this flow
+set-up and the FLOP_BITS parameter applied, through make pnr-UNIT for each
+unit, two or three at a time with two or three threads each. make pnr as a
+whole has not been run, and its summary has not been produced. Slack is in
+picoseconds, after detailed route with extracted parasitics.
+
+.. table:: Table 6. Unit layouts at the layout build (make pnr-UNIT)
+
+   ==========  ============  ===========  ===  ========  =======  ========  =======
+   Unit        Reached       Routed nets  DRC  WC setup  WC hold  BC setup  BC hold
+   ==========  ============  ===========  ===  ========  =======  ========  =======
+   qld_cnu     Global route  -            -    +410.3    +10.4    +689.4    +15.7
+   qld_vnu     Passed        16,581       0    +479.2    +10.3    +1033.5   +15.9
+   qld_sched   Passed        15,295       0    +254.7    +25.1    +794.2    +24.5
+   qld_intake  Synthesis     -            -    -         -        -         -
+   qld_ctxmem  Passed        18,496       0    +567.1    +11.4    +729.6    +5.0
+   qld_perm    Routing       -            -    -         -        -         -
+   qld_seq     Routing       -            -    -         -        -         -
+   qld_out     Passed        3,207        0    +995.7    +20.8    +1289.5   +23.6
+   qld_llrmap  Passed        1,692        0    +526.5    +36.3    +723.8    +29.1
+   ==========  ============  ===========  ===  ========  =======  ========  =======
+
+Every unit that finished met each criterion of section 1. qld_cnu (49,801
+instances after global route) went through global route. Its figures in Table
+6 are taken there, with parasitics estimated from the global route. Its
+detailed route was stopped before the first pass finished, because the shared
+machine was close to running out of memory. The detailed routes of qld_perm
+and qld_seq and the layout of qld_intake had not finished when the runs were
+stopped.
+
+Hold was met by the flow's own repair, which placed 100 hold buffers in
+qld_ctxmem and none in the other units. The worst hold slack of a finished
+unit is +5.0 ps (qld_ctxmem at BC).
 
 3.4 Gate Level
 --------------

@@ -90,7 +90,7 @@ are the requirements' figures.
 | RAM per context | 461,824 logical bits, 720,896 in macros | about 455 Kbit | make synth |
 | Layout build synthesis at 450 MHz, before placement | 128,576 cells, worst WC setup slack +587 ps | no negative slack | make synth-layout |
 | Gate-level reset from X, layout build netlist in Icarus | every control output known for 2,000 cycles | every control output known | make gls |
-| Unit layouts at the layout build | not complete | every net routed, no router DRC violation, no negative slack at WC and BC | make pnr |
+| Unit layouts at the layout build | qld_vnu, qld_sched, qld_ctxmem, qld_out and qld_llrmap pass, worst slack +254.7 ps setup and +5.0 ps hold. qld_cnu reached global route, three units unfinished | every net routed, no router DRC violation, no negative slack at WC and BC | make pnr-UNIT (doc/synthesis.rst) |
 
 The full-size synthesis predates the fair-share logic. make pnr lays out the
 block unit by unit at the layout build (Z = 16, two contexts, MAX_ROWS = 8),
