@@ -48,7 +48,8 @@ the context RAMs. At Z = 16 the sign and hard-decision RAMs hold 1,408 and
 is a macro. The layout build therefore sets FLOP_BITS to 1,024, which puts the
 sign and hard-decision RAMs into fakeram7_64x21 macros as at full size. The
 save RAM has only two words of 1,024 bits at this size and stays in flops.
-That brings the block to 128,576 cells.
+That brings the block to 128,576 cells, so the sign and hard-decision RAMs of
+the two contexts made up 126,122 cells, about half of the block.
 
 This is still three times the 40,000 cells past which the requirements allow a
 reduced size or a unit-by-unit layout, and about four times what routes in an
@@ -169,7 +170,7 @@ picoseconds, after detailed route with extracted parasitics.
    qld_cnu     Global route  -            -    +410.3    +10.4    +689.4    +15.7
    qld_vnu     Passed        16,581       0    +479.2    +10.3    +1033.5   +15.9
    qld_sched   Passed        15,295       0    +254.7    +25.1    +794.2    +24.5
-   qld_intake  Synthesis     -            -    -         -        -         -
+   qld_intake  Placement     -            -    -         -        -         -
    qld_ctxmem  Passed        18,496       0    +567.1    +11.4    +729.6    +5.0
    qld_perm    Routing       -            -    -         -        -         -
    qld_seq     Routing       -            -    -         -        -         -
@@ -179,11 +180,12 @@ picoseconds, after detailed route with extracted parasitics.
 
 Every unit that finished met each criterion of section 1. qld_cnu (49,801
 instances after global route) went through global route. Its figures in Table
-6 are taken there, with parasitics estimated from the global route. Its
+6 come from an OpenSTA run on the saved global-route database, with
+parasitics estimated from the global route. Its
 detailed route was stopped before the first pass finished, because the shared
-machine was close to running out of memory. The detailed routes of qld_perm
-and qld_seq and the layout of qld_intake had not finished when the runs were
-stopped.
+machine was close to running out of memory. qld_perm and qld_seq were
+stopped in the first pass of detailed route and qld_intake in placement, at
+the end of the time set for these runs.
 
 Hold was met by the flow's own repair, which placed 100 hold buffers in
 qld_ctxmem and none in the other units. The worst hold slack of a finished
