@@ -179,13 +179,12 @@ picoseconds, after detailed route with extracted parasitics.
    ==========  ============  ===========  ===  ========  =======  ========  =======
 
 Every unit that finished met each criterion of section 1. qld_cnu (49,801
-instances after global route) went through global route. Its figures in Table
-6 come from an OpenSTA run on the saved global-route database, with
-parasitics estimated from the global route. Its
-detailed route was stopped before the first pass finished, because the shared
-machine was close to running out of memory. qld_perm and qld_seq were
-stopped in the first pass of detailed route and qld_intake in placement, at
-the end of the time set for these runs.
+instances after global route) went through global route. Its figures in Table 6
+come from an OpenSTA run on the saved global-route database, with parasitics
+estimated from the global route. Its detailed route was stopped before the
+first pass finished, because the shared machine was close to running out of
+memory. qld_perm and qld_seq were stopped in the first pass of detailed route
+and qld_intake in placement, at the end of the time set for these runs.
 
 Hold was met by the flow's own repair, which placed 100 hold buffers in
 qld_ctxmem and none in the other units. The worst hold slack of a finished
