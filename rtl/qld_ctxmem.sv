@@ -11,6 +11,7 @@ module qld_ctxmem
     parameter  int unsigned MSG_W       = 5,
     parameter  int unsigned MAX_ROWS    = 20,
     parameter  int unsigned INDEX       = 0,
+    parameter  int unsigned FLOP_BITS   = 4096,
     localparam int unsigned SAVE_CHUNKS = save_chunks(Z, MSG_W, MAX_ROWS),
     localparam int unsigned SAVE_AW     = clog2_min1(SAVE_CHUNKS)
 ) (
@@ -195,7 +196,8 @@ module qld_ctxmem
     qld_ram_sp #(
         .WORDS     (CHAN_BANK_DEPTH),
         .WIDTH     (CHAN_W),
-        .HOLD_RDATA(1'b0)
+        .HOLD_RDATA(1'b0),
+        .FLOP_BITS (FLOP_BITS)
     ) u_chan_ram (
         .clk_i  (clk_i),
         .en_i   (bank_en),
@@ -236,7 +238,8 @@ module qld_ctxmem
       qld_ram_sp #(
           .WORDS     (SIGN_BANK_DEPTH),
           .WIDTH     (Z),
-          .HOLD_RDATA(1'b0)
+          .HOLD_RDATA(1'b0),
+          .FLOP_BITS (FLOP_BITS)
       ) u_sign_ram (
           .clk_i  (clk_i),
           .en_i   (bank_en),
@@ -277,7 +280,8 @@ module qld_ctxmem
   qld_ram_sp #(
       .WORDS     (MAX_COLS),
       .WIDTH     (Z),
-      .HOLD_RDATA(1'b0)
+      .HOLD_RDATA(1'b0),
+      .FLOP_BITS (FLOP_BITS)
   ) u_hd_ram (
       .clk_i  (clk_i),
       .en_i   (hd_en),
@@ -311,7 +315,8 @@ module qld_ctxmem
   qld_ram_sp #(
       .WORDS     (SAVE_CHUNKS),
       .WIDTH     (SAVE_W),
-      .HOLD_RDATA(1'b0)
+      .HOLD_RDATA(1'b0),
+      .FLOP_BITS (FLOP_BITS)
   ) u_save_ram (
       .clk_i  (clk_i),
       .en_i   (save_en),

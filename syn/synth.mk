@@ -2,18 +2,23 @@
 # synth.mk : synthesis, timing and layout in the OpenROAD flow
 # =============================================================================
 
-SYN_HOME   := $(CURDIR)/build/syn
+SYN_HOME   ?= $(abspath $(OBJ))/syn
 SYN_CONFIG := $(CURDIR)/syn/config.mk
 SYN_CORES  ?= 4
-SYN_REPORT := python3 syn/report.py --work $(SYN_HOME)
+SYN_REPORT  = python3 syn/report.py --work $(SYN_HOME)
+
+# Units laid out one by one at the layout build, largest first
+PNR_UNITS  := qld_cnu qld_vnu qld_sched qld_intake qld_ctxmem qld_perm qld_seq qld_out \
+              qld_llrmap
+PNR_RUNS   := $(patsubst qld_%,pnr-%,$(PNR_UNITS))
 
 # The flow runs as a make of its own. MAKEFLAGS is cleared so that the options
 # of this make (jobs, variables) do not leak into it.
 syn_flow = MAKEFLAGS= TMPDIR=/tmp nice make -f $(FLOW_HOME)/Makefile \
            DESIGN_CONFIG=$(SYN_CONFIG) WORK_HOME=$(SYN_HOME) NUM_CORES=$(SYN_CORES) \
-           QLD_BUILD=$(1)
+           QLD_BUILD=$(1) QLD_UNIT=$(or $(2),qld_top)
 
-.PHONY: synth synth-layout pnr syn-check
+.PHONY: synth synth-layout pnr gls syn-check $(PNR_RUNS)
 
 syn-check:
 	@test -n "$(FLOW_HOME)" -a -f "$(FLOW_HOME)/Makefile" || \
@@ -102,10 +107,44 @@ synth-layout: syn-check $(SYN_HOME)/timing.tcl
 	$(call syn_synth,layout)
 
 # -----------------------------------------------------------------------------
-# Layout through route at the layout size
+# Layout through route, unit by unit at the layout build
 # -----------------------------------------------------------------------------
+# Each unit runs synthesis to route in a flow variant of its own, so units can
+# run in parallel (make -j2 pnr). A unit fails unless it routed clean and met
+# setup and hold at both corners.
+$(PNR_RUNS): pnr-%: syn-check $(SYN_HOME)/timing.tcl
+	@mkdir -p $(SYN_HOME)/layout-$*
+	$(call syn_flow,layout,qld_$*) finish
+	$(call syn_flow,layout,qld_$*) run RUN_SCRIPT=$(SYN_HOME)/timing.tcl QLD_STAGE=final RUN_LOG_NAME_STEM=qld_timing_final
+	set -o pipefail; $(SYN_REPORT) --build layout --unit qld_$* --stage final | \
+	  tee $(SYN_HOME)/layout-$*/pnr_report.txt
+
+# The summary is printed even when a unit fails, and then fails too
 pnr: syn-check $(SYN_HOME)/timing.tcl
-	$(call syn_synth,layout)
-	$(call syn_flow,layout) finish
-	$(call syn_flow,layout) run RUN_SCRIPT=$(SYN_HOME)/timing.tcl QLD_STAGE=final RUN_LOG_NAME_STEM=qld_timing_final
-	set -o pipefail; $(SYN_REPORT) --build layout --stage final | tee $(SYN_HOME)/layout/pnr_report.txt
+	status=0; \
+	$(MAKE) --no-print-directory -k $(PNR_RUNS) gls || status=1; \
+	set -o pipefail; $(SYN_REPORT) --build layout --summary $(PNR_UNITS) | \
+	  tee $(SYN_HOME)/pnr_summary.txt || status=1; \
+	exit $$status
+
+# -----------------------------------------------------------------------------
+# Gate-level reset from X
+# -----------------------------------------------------------------------------
+# Icarus runs the layout-build netlist of make synth-layout on the ASAP7 cell
+# models and the fakeram models of syn/qld_fakeram.v.
+IVERILOG      ?= iverilog
+VVP           ?= vvp
+GLS_NETLIST    = $(SYN_HOME)/results/asap7/qld/layout/1_2_yosys.v
+GLS_CELLS      = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v)
+GLS_QUEUES     = $(call build_word,layout,4)
+
+gls: synth-layout
+	@command -v $(IVERILOG) > /dev/null || { echo "error: $(IVERILOG) not found" >&2; exit 1; }
+	@test -n "$(GLS_CELLS)" || { echo "error: ASAP7 cell models not found under FLOW_HOME" >&2; exit 1; }
+	@mkdir -p $(SYN_HOME)/gls
+	$(IVERILOG) -g2012 -s qld_gate_tb -P qld_gate_tb.NUM_QUEUES=$(GLS_QUEUES) \
+	  -o $(SYN_HOME)/gls/qld_gate.vvp rtl/qld_pkg.sv $(GLS_CELLS) syn/qld_fakeram.v \
+	  $(GLS_NETLIST) syn/qld_gate_tb.sv 2> $(SYN_HOME)/gls/compile.log || \
+	  { cat $(SYN_HOME)/gls/compile.log >&2; exit 1; }
+	set -o pipefail; $(VVP) -n $(SYN_HOME)/gls/qld_gate.vvp | tee $(SYN_HOME)/gls/run.log
+	grep -q '^PASS' $(SYN_HOME)/gls/run.log
