@@ -19,12 +19,17 @@ def read_row(table, mutant):
     return None
 
 
-# The row is found by its exact old text. Where the text occurs more than once,
-# the occurrence nearest to the recorded line is taken.
+def squeeze(text):
+    return " ".join(text.split())
+
+
+# The row is found by its old text, with runs of blank space squeezed because
+# Verible realigns columns. Where the text occurs more than once, the
+# occurrence nearest to the recorded line is taken.
 def apply(path, hint, old, new):
     with open(path) as handle:
         lines = handle.read().split("\n")
-    found = [index for index, text in enumerate(lines) if text.strip() == old]
+    found = [index for index, text in enumerate(lines) if squeeze(text) == squeeze(old)]
     if not found:
         return None
     index = min(found, key=lambda number: abs(number + 1 - hint))

@@ -16,14 +16,19 @@ import tempfile
 # -----------------------------------------------------------------------------
 UNIT_FILES = [
     "qld_cnu.sv",
+    "qld_cnu_stage.sv",
     "qld_ctxmem.sv",
     "qld_intake.sv",
     "qld_llrmap.sv",
     "qld_out.sv",
     "qld_perm.sv",
+    "qld_queues.sv",
     "qld_rotator.sv",
     "qld_sched.sv",
+    "qld_sched_bank.sv",
+    "qld_sched_stall.sv",
     "qld_seq.sv",
+    "qld_share.sv",
     "qld_vnu.sv",
 ]
 
@@ -57,9 +62,23 @@ OPERATORS = [
 
 DEFAULT_TESTS = {
     "qld_cnu.sv": "unit-cnu",
+    "qld_cnu_stage.sv": "unit-cnu",
     "qld_perm.sv": "unit-perm",
     "qld_rotator.sv": "unit-perm",
     "qld_vnu.sv": "unit-vnu",
+}
+
+# Files and sections whose lines only a case of their own reaches
+FILE_TESTS = {
+    "qld_llrmap.sv": "top-z64-sense-faults",
+    "qld_sched_stall.sv": "top-z64-stall",
+}
+SECTION_TESTS = {
+    ("qld_intake.sv", "Queue abort"): "top-z64-abort",
+    ("qld_intake.sv", "Error status and interrupt"): "top-z64-periphery",
+    ("qld_intake.sv", "Counter control"): "top-z64-periphery",
+    ("qld_queues.sv", "Abort progress"): "top-z64-abort",
+    ("qld_queues.sv", "Code-slot use"): "top-z64-periphery",
 }
 BROAD_TEST = "top-z64-random"
 RESET_TEST = "top-z64-reset"
@@ -574,9 +593,11 @@ def test_for(file_name, line):
         return DEFAULT_TESTS[file_name]
     if line.in_reset:
         return RESET_TEST
+    if (file_name, line.section) in SECTION_TESTS:
+        return SECTION_TESTS[(file_name, line.section)]
     if file_name == "qld_intake.sv" and line.section.startswith(REGISTER_SECTIONS):
         return REGISTER_TEST
-    return BROAD_TEST
+    return FILE_TESTS.get(file_name, BROAD_TEST)
 
 
 # -----------------------------------------------------------------------------
@@ -618,6 +639,12 @@ def read_table(path):
     return comments, rows
 
 
+# Verible realigns columns when a neighbouring line changes, so lines are
+# compared with runs of blank space squeezed to one
+def squeeze(text):
+    return " ".join(text.split())
+
+
 def git_show(root, commit, path):
     return subprocess.run(["git", "-C", root, "show", f"{commit}:{path}"], capture_output=True,
                           text=True, check=True).stdout
@@ -627,9 +654,9 @@ def candidates(root, commit):
     pool = {}
     for file_name in UNIT_FILES:
         source = git_show(root, commit, "rtl/" + file_name)
-        texts = [text.strip() for text in source.split("\n")]
+        texts = [squeeze(text) for text in source.split("\n")]
         for line in scan(source):
-            if texts.count(line.text.strip()) != 1:
+            if texts.count(squeeze(line.text)) != 1:
                 continue
             found = mutations(line)
             if not found:
@@ -672,9 +699,9 @@ def main():
         if not os.path.exists(table):
             sys.exit(f"error: {table} is missing, so draw {options.draw} has nothing to add to")
         comments, rows = read_table(table)
-        taken = {(row["file"], row["old"]) for row in rows}
+        taken = {(row["file"], squeeze(row["old"])) for row in rows}
         pool = {key: value for key, value in pool.items()
-                if ("rtl/" + value[0], value[1].text.strip()) not in taken}
+                if ("rtl/" + value[0], squeeze(value[1].text)) not in taken}
 
     version = subprocess.run(["shuf", "--version"], capture_output=True, text=True,
                              check=True).stdout.split("\n")[0]
@@ -700,7 +727,14 @@ def main():
                     "status": "not-run",
                 })
 
-    first_id = len(rows) + 1
+    # Identifiers are never reused, so numbering goes on from every row that an
+    # earlier draw made, including rows that have since left the table
+    drawn = 0
+    for text in comments:
+        made = re.search(r"^# draw \d+: .*, (\d+) control and (\d+) datapath$", text)
+        if made:
+            drawn += int(made.group(1)) + int(made.group(2))
+    first_id = max([drawn] + [int(row["id"][1:]) for row in rows]) + 1
     for offset, row in enumerate(new_rows):
         row["id"] = f"m{first_id + offset:02d}"
 
