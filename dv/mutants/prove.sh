@@ -23,6 +23,7 @@ if [[ -z $file ]]; then
 fi
 unit=$(basename "$file" .sv)
 config=dv/mutants/eqy/$unit.eqy
+[[ -f dv/mutants/eqy/$id.eqy ]] && config=dv/mutants/eqy/$id.eqy
 if [[ ! -f $config ]]; then
   echo "error: no proof set up for $unit ($config)" >&2
   exit 2
@@ -62,6 +63,48 @@ code=$?
 grep -E "Successfully proved equivalence of|Failed to prove equivalence of|DONE" "$work/eqy.log" | sed 's/^EQY *[0-9:]* *//'
 if [[ $code != 0 ]] || ! grep -q "DONE (PASS" "$work/eqy.log"; then
   echo "mutant $id: not proved equivalent, log $work/eqy.log"
+  exit 1
+fi
+
+# A partition whose gold and gate differ must be proved by the reset-aware
+# strategy. Only identical partitions may fall back to unknown initial values.
+python3 - "$work/$unit" << 'CHECK'
+import collections
+import glob
+import os
+import re
+import sys
+
+work = sys.argv[1]
+with open(os.path.join(work, "logfile.txt")) as handle:
+    proved = dict(re.findall(r"Proved equivalence of partition '([^']+)' using strategy '([^']+)'",
+                             handle.read()))
+
+
+def lines(text):
+    return collections.Counter(re.sub(r"\$[0-9]+\b", "$N", line.strip()) for line in text.split("\n"))
+
+
+changed = []
+paths = sorted(glob.glob(os.path.join(work, "partitions", "*.il")))
+if not paths:
+    sys.exit("no partition netlists found")
+for path in paths:
+    name = os.path.basename(path)[:-3]
+    with open(path) as handle:
+        text = handle.read()
+    body = {side: code for side, code in
+            re.findall(r"^module \\(gold|gate)\.\S+\n(.*?)^end$", text, re.M | re.S)}
+    if set(body) != {"gold", "gate"}:
+        sys.exit(f"partition {name}: gold and gate netlists not found")
+    if lines(body["gold"]) != lines(body["gate"]):
+        changed.append(name)
+        if proved.get(name) != "pdr":
+            sys.exit(f"partition {name} differs from the design and was not proved by pdr")
+print(f"{len(changed)} changed partitions, all proved by pdr: {' '.join(changed)}")
+CHECK
+if [[ $? != 0 ]]; then
+  echo "mutant $id: not proved equivalent"
   exit 1
 fi
 

@@ -3,13 +3,13 @@
 # =============================================================================
 
 [gold]
-read_slang -D SYNTHESIS -I gold/rtl @GFLAGS@ gold/rtl/qld_pkg.sv gold/rtl/qld_cnu.sv gold/qld_cnu_env.sv --top qld_cnu_env
+read_slang -D SYNTHESIS -I gold/rtl @GFLAGS@ gold/rtl/qld_pkg.sv gold/rtl/qld_cnu_stage.sv gold/rtl/qld_cnu.sv gold/qld_cnu_env.sv --top qld_cnu_env
 prep -top qld_cnu_env
 flatten
 async2sync
 
 [gate]
-read_slang -D SYNTHESIS -I gate/rtl @GFLAGS@ gate/rtl/qld_pkg.sv gate/rtl/qld_cnu.sv gate/qld_cnu_env.sv --top qld_cnu_env
+read_slang -D SYNTHESIS -I gate/rtl @GFLAGS@ gate/rtl/qld_pkg.sv gate/rtl/qld_cnu_stage.sv gate/rtl/qld_cnu.sv gate/qld_cnu_env.sv --top qld_cnu_env
 prep -top qld_cnu_env
 flatten
 async2sync
@@ -26,11 +26,16 @@ join *
 [partition qld_cnu_env]
 sticky u_cnu.count_meta_q,u_cnu.sum_meta_q
 
-[strategy sat]
-use sat
-depth 5
-
+# A partition that pdr cannot prove only because an unreset register starts
+# from a different value in each copy falls back to the usual eqy semantics,
+# in which unknown initial values are don't-care. prove.sh fails the row if a
+# partition that differs between the copies was proved that way.
 [strategy pdr]
 use sby
 engine abc pdr
 xprop off
+timeout 120
+
+[strategy xprop]
+use sby
+depth 5

@@ -22,7 +22,7 @@ gate-nomatch u_out.*,started_q,first_q,unit_rst_n,ctx_info,hd_rd_valid,hd_rd_tag
 
 # Each payload is proved together with its valid
 [partition qld_out_env]
-sticky m_axis_tvalid_o,hd_rd_valid_o,release_valid_o
+sticky m_axis_tvalid_o,hd_rd_valid_o,release_valid_o,out_started_o
 
 [strategy pdr]
 use sby

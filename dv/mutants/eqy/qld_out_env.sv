@@ -25,8 +25,9 @@ module qld_out_env
     output out_user_t              m_axis_tuser_o,
     output logic                   m_axis_tlast_o,
 
-    output logic             release_valid_o,
-    output logic [CTX_W-1:0] release_ctx_o
+    output logic [NUM_CTX-1:0] out_started_o,
+    output logic               release_valid_o,
+    output logic [  CTX_W-1:0] release_ctx_o
 );
 
   // ---------------------------------------------------------------------------
@@ -100,6 +101,7 @@ module qld_out_env
       .m_axis_tdata_o (tdata),
       .m_axis_tuser_o (tuser),
       .m_axis_tlast_o (tlast),
+      .started_o      (out_started_o),
       .release_valid_o(release_valid),
       .release_ctx_o  (release_ctx)
   );
@@ -109,7 +111,7 @@ module qld_out_env
   // ---------------------------------------------------------------------------
   // qld_ctxmem reads hd_rd_tag and hd_rd_addr only with hd_rd_valid, qld_sched
   // reads release_ctx only with release_valid, and a stream payload has no
-  // meaning while its valid is low.
+  // meaning while its valid is low. qld_sched reads started_o in every cycle.
   assign hd_rd_valid_o   = hd_rd_valid;
   assign hd_rd_tag_o     = hd_rd_valid ? hd_rd_tag : '0;
   assign hd_rd_addr_o    = hd_rd_valid ? hd_rd_addr : '0;
