@@ -20,10 +20,13 @@ MUTANT_EQUIVALENT := $(call mutant_rows,equivalent)
 MUTANT_ALL        := $(shell awk -F'\t' '!/^\#/ && $$1 != "id" { print $$1 }' $(MUTANT_TABLE))
 
 # Executable that each test target runs
-MUTANT_BIN_unit-cnu  = $(CNU_DIR)/Vtb_cnu
-MUTANT_BIN_unit-perm = $(PERM_DIR)/Vtb_perm
-MUTANT_BIN_unit-vnu  = $(VNU_DIR)/Vtb_vnu
-mutant_bin           = $(if $(filter top-%,$(1)),$(TOP_BIN_$(patsubst top-%,%,$(1))),$(MUTANT_BIN_$(1)))
+MUTANT_BIN_unit-cnu    = $(CNU_DIR)/Vtb_cnu
+MUTANT_BIN_unit-perm   = $(PERM_DIR)/Vtb_perm
+MUTANT_BIN_unit-vnu    = $(VNU_DIR)/Vtb_vnu
+MUTANT_BIN_unit-sched  = $(SCHED_DIR)/Vtb_sched
+MUTANT_BIN_unit-intake = $(INTAKE_DIR)/Vtb_intake
+MUTANT_BIN_unit-llrmap = $(LLRMAP_DIR)/Vtb_llrmap
+mutant_bin             = $(if $(filter top-%,$(1)),$(TOP_BIN_$(patsubst top-%,%,$(1))),$(MUTANT_BIN_$(1)))
 
 # Build of dv/builds.mk at which each unit is proved
 MUTANT_PROOF_BUILD         ?= z64

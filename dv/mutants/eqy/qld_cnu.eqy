@@ -26,16 +26,18 @@ join *
 [partition qld_cnu_env]
 sticky u_cnu.count_meta_q,u_cnu.sum_meta_q
 
-# A partition that pdr cannot prove only because an unreset register starts
-# from a different value in each copy falls back to the usual eqy semantics,
-# in which unknown initial values are don't-care. prove.sh fails the row if a
-# partition that differs between the copies was proved that way.
+# eqy tries the strategies in order and stops at the first that decides, and
+# an unreset register starting from a different value in each copy makes pdr
+# fail on a partition that the mutant leaves unchanged. SAT induction, in
+# which unknown initial values are don't-care, therefore goes first. prove.sh
+# rejects a changed partition proved that way, so a row whose mutant changes a
+# partition pins pdr to it in a script of its own (dv/mutants/eqy/ID.eqy).
+[strategy sat]
+use sat
+depth 5
+
 [strategy pdr]
 use sby
 engine abc pdr
 xprop off
-timeout 120
-
-[strategy xprop]
-use sby
-depth 5
+timeout 300
