@@ -78,6 +78,14 @@ that are not built yet are listed too, because the requirements ask for them.
    22   A code with empty block columns can need more     Every column takes at least one issue slot, so such a code is
         than 296 issue slots                              refused by the compiler although it meets the row, column and
                                                           circulant limits
+   23   The harness does not check that an ABORTED        Mutant m28 (an admitted job starts with syndrome weight all
+        record carries 0 in iterations, flips and         ones) survives top-z64-random and top-z64-bad-desc. A head
+        syn_weight (interface specification, section      completed without decode keeps the admission value, so its record
+        5.2)                                              should then carry the wrong weight (found by reasoning, the
+                                                          record was not dumped)
+   24   No CI test bounds the cycles of a fixed           Mutant m33 (bank B counts as live whenever it is valid) only
+        workload, so a fault that only delays passes      delays passes, and it survives top-z64-random, unit-sched,
+        passes every test                                 top-z64-abort and top-z64c3-latency-soft
    ===  ================================================  ==================================================================
 
 The share scenarios were measured as section 8.4 of the interface

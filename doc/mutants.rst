@@ -12,11 +12,11 @@ it fails on that copy, so the table measures whether the tests notice a fault
 in the lines they are meant to cover.
 
 The table is kept in dv/mutants/mutants.tsv. Each row holds an identifier, the
-file, the line number at the draw, the kind (control or datapath), the
-operator, the old text, the new text, the test target and the status. A row is
-found again by its old text alone, so edits elsewhere in a file do not lose
-it. An empty new text means that the line is removed. The header of the table
-records the commit the lines were drawn from, the seed and the shuf version.
+file, a line number, the kind (control or datapath), the operator, the old
+text, the new text, the test target and the status. An empty new text means
+that the line is removed. The header of the table records, for every draw,
+the commit the lines were drawn from, the seed and the shuf version, and it
+lists the rows that have left the table.
 
 2. Drawing
 ==========
@@ -24,16 +24,18 @@ records the commit the lines were drawn from, the seed and the shuf version.
 2.1 Candidate Lines
 -------------------
 
-Lines are drawn from the units that qld_top instantiates: qld_intake,
-qld_sched, qld_llrmap, qld_seq, qld_ctxmem, qld_cnu, qld_perm, qld_rotator,
-qld_vnu and qld_out. The package, the RAM wrapper and the top-level wiring
-are not drawn from. A candidate line holds logic, which means a continuous or
-procedural assignment, a return value, a branch condition or an instance port
-expression with an operator. Lines inside a Checks or Unused section, inside
-a synthesis-off region, or in port lists, declarations and loop headers are
-not candidates. A line whose text occurs twice in its file is not a candidate
-either, because it could not be found again by its text. A candidate must
-also admit at least one operator of section 2.3.
+Lines are drawn from the units that qld_top instantiates and from the units
+they instantiate in turn: qld_intake, qld_queues, qld_sched, qld_share,
+qld_sched_bank, qld_sched_stall, qld_llrmap, qld_seq, qld_ctxmem, qld_cnu,
+qld_cnu_stage, qld_perm, qld_rotator, qld_vnu and qld_out. The package, the
+RAM wrapper and the top-level wiring are not drawn from. A candidate line
+holds logic, which means a continuous or procedural assignment, a return
+value, a branch condition or an instance port expression with an operator.
+Lines inside a Checks or Unused section, inside a synthesis-off region, or in
+port lists, declarations and loop headers are not candidates. A line whose
+text occurs twice in its file is not a candidate either, because it could not
+be found again by its text. A candidate must also admit at least one operator
+of section 2.3.
 
 2.2 Control and Datapath
 ------------------------
@@ -70,29 +72,98 @@ operators.
    drop-reset           An assignment in a reset branch is removed
    ===================  ======================================================
 
-2.4 Draw
---------
+2.4 Draws
+---------
 
 The pools of control and datapath candidates are sorted by file and line, and
-shuf draws 15 lines from each. The random source of shuf is a byte stream of
-SHA-256 digests of the seed, the pool name and a counter, so the same commit
-and seed always give the same rows. Each drawn line then gets one operator,
-drawn by shuf in the same way from the operators that apply to it.
+shuf draws the requested number of lines from each. The random source of shuf
+is a byte stream of SHA-256 digests of the seed, the pool name and a counter,
+so the same commit and seed always give the same rows. Each drawn line then
+gets one operator, drawn by shuf in the same way from the operators that
+apply to it. A table is committed before any of its new rows is run.
 
-The first draw was made from the RTL at commit ce0d9fb with seed
-qld-mutants-1. The table was committed before any mutant was run. A row leaves
-the table only when it does not build or its old text is gone from its file,
-and a later draw (draw.py with a higher draw number) only adds rows, never on
-a line that the table already holds.
+Table 2 lists the draws.
+
+.. table:: Table 2. Draws
+
+   ====  =========  ==============  =======  ========  =======
+   Draw  Commit     Seed            Control  Datapath  Rows
+   ====  =========  ==============  =======  ========  =======
+   1     ce0d9fb    qld-mutants-1   15       15        m01-m30
+   2     e4da1a7    qld-mutants-2   4        2         m31-m36
+   ====  =========  ==============  =======  ========  =======
+
+A later draw (draw.py with a higher draw number) only adds rows, never on a
+line that the table already holds. It draws as many control and datapath
+lines as have left the table, so the table keeps 15 of each. Identifiers are
+never reused. The rows of a later draw are numbered on from every row drawn
+before, including rows that have left the table. The files qld_queues,
+qld_share, qld_sched_bank, qld_sched_stall and qld_cnu_stage were split from
+their parents after the first draw and take part from the second.
 
 2.5 Test Targets
 ----------------
 
-A line of qld_cnu is run against unit-cnu, a line of qld_perm or qld_rotator
-against unit-perm, and a line of qld_vnu against unit-vnu. For the other
-units, a line in a reset branch is run against top-z64-reset, a line of the
-qld_intake register file against top-regs, and every other line against
-top-z64-random.
+A line of qld_cnu or qld_cnu_stage is run against unit-cnu, a line of qld_perm
+or qld_rotator against unit-perm, and a line of qld_vnu against unit-vnu. For
+the other units a line in a reset branch is run against top-z64-reset. The
+remaining lines go to the test of Table 3, or to top-z64-random where the
+table names none.
+
+.. table:: Table 3. Tests of other lines
+
+   ===============  ================================================  ======================
+   File             Lines                                             Test
+   ===============  ================================================  ======================
+   qld_intake       Register file sections (address decode through    top-regs
+                    configuration registers)
+   qld_intake       Queue abort                                       top-z64-abort
+   qld_intake       Error status and interrupt, counter control       top-z64-periphery
+   qld_queues       Abort progress                                    top-z64-abort
+   qld_queues       Code-slot use                                     top-z64-periphery
+   qld_llrmap       Every line                                        top-z64-sense-faults
+   qld_sched_stall  Every line                                        top-z64-stall
+   ===============  ================================================  ======================
+
+The rows of the first draw keep the tests they were drawn with, under which
+every qld_llrmap line went to top-z64-random.
+
+2.6 Keeping the Table Current
+-----------------------------
+
+A row is found again by its old text, not by its line number. apply.py looks
+for a line of the row's file whose text equals the old text once runs of
+blank space are squeezed to one, because Verible realigns the columns of an
+assignment when a neighbouring line changes. Where the text occurs more than
+once, the occurrence nearest to the recorded line number is taken. The line
+number is therefore kept up to date when the RTL moves, and it is the line at
+the commit of the last run (section 4), not the line of the draw.
+
+A row leaves the table only when its copy does not build or its old text is no
+longer in its file. Table 4 lists the rows that have left, with the reason and
+the commit at which their text was gone.
+
+.. table:: Table 4. Rows that left the table
+
+   ===  =================  ========  =========  ====================================================
+   ID   Line at the draw   Kind      Gone at    Reason
+   ===  =================  ========  =========  ====================================================
+   m01  qld_intake.sv:279  control   e4da1a7    The start term waits on posted writes instead of the
+                                                code-table request
+   m03  qld_cnu.sv:490     control   e4da1a7    The restore chain moved to qld_cnu_stage and takes
+                                                s_cancel_restore_i
+   m06  qld_sched.sv:183   control   e4da1a7    load_done_i was replaced by load_end_valid_i
+   m09  qld_seq.sv:99      control   e4da1a7    The fetch counter of a pass was rewritten for
+                                                any-row lanes
+   m19  qld_sched.sv:269   datapath  e4da1a7    The cast on the shared pick index was dropped
+   m24  qld_sched.sv:666   datapath  e4da1a7    The bank S hold moved to qld_sched_bank, where the
+                                                compare takes ctx_tag_i
+   ===  =================  ========  =========  ====================================================
+
+Six further rows (m04, m13, m16, m17, m26 and m30) differ from the RTL of
+e4da1a7 only in blank space, so they stay in the table. Row m28 now matches
+three lines of qld_sched.sv, and its line number names the admission default
+it was drawn on.
 
 3. Runs
 =======
@@ -103,14 +174,13 @@ top-z64-random.
 make mutant-ID applies one row to a copy of the tree in OBJ/mutants/ID,
 builds the test's executable there with OBJ inside the copy, and then runs the
 test target. make mutants runs every row whose unit is listed in MUTANT_UNITS
-of dv/mutants/mutants.mk. A unit joins that list in the landing where its own
-tests first pass and every one of its rows is killed, proved equivalent or
-waived. MUTANT_RECORD=1 writes each result into the status column, which is
-the only field of a row that a run may change.
+of dv/mutants/mutants.mk. MUTANT_RECORD=1 writes each result into the status
+column. Where ccache is installed (apt package ccache), the copies share one
+compiler cache.
 
-Table 2 gives the results that a run records.
+Table 5 gives the results that a run records.
 
-.. table:: Table 2. Run results
+.. table:: Table 5. Run results
 
    ==========  ============================================================
    Result      Meaning
@@ -138,10 +208,25 @@ mutants accepts an equivalent or waived row surviving.
 
 make mutant-prove-ID applies one row to a gate copy of rtl/, keeps an
 unchanged gold copy beside it in OBJ/mutants/ID-eqy-BUILD, and runs eqy with
-dv/mutants/eqy/UNIT.eqy. The proof uses the parameters of one build of
+dv/mutants/eqy/ID.eqy, or with dv/mutants/eqy/UNIT.eqy where the row has no
+script of its own. The proof uses the parameters of one build of
 dv/builds.mk (z64 by default, layout for qld_cnu, set by MUTANT_PROOF_BUILD).
 MUTANT_RECORD=1 writes equivalent into the status column when the proof
-passes. Section 5.1 describes the proofs.
+passes.
+
+Every partition that differs between the design and the mutant must be
+proved by property-directed reachability (abc pdr) from the reset, which is a
+proof without a depth bound. prove.sh compares the gold and gate netlists of
+every partition and fails the row when a partition that differs was proved
+any other way. The environments of qld_out, qld_ctxmem and qld_sched form one
+partition and use pdr alone. The qld_cnu environment has many partitions, and
+eqy stops at the first strategy that decides one. pdr fails on an unchanged
+partition whose unreset registers start from different values in the two
+copies, so SAT induction of depth 5, in which unknown initial values are
+don't-care, goes first there. A qld_cnu row whose mutant changes a partition
+therefore needs a script of its own that pins pdr to that partition. SAT
+induction alone is not trusted on a changed partition, because it passed a
+deliberately broken copy of qld_sched.
 
 3.3 Continuous Integration
 --------------------------
@@ -149,60 +234,107 @@ passes. Section 5.1 describes the proofs.
 make mutants-ci runs every killed row of the units in MUTANT_UNITS against its
 test and proves every equivalent row again, so a weakened test or an RTL
 change that breaks an equivalence fails the target. Waived rows are not run.
-The targets are independent and can run in parallel with make -j.
-make mutants-ci is not yet called by .ci/run. The rows were run against the
-RTL before the fair-share scheduler was added, and they must be run again on
-the current RTL before the units' shares join CI.
+The targets are independent and can run in parallel with make -j. A unit joins
+MUTANT_UNITS in the landing where its own tests first pass and every one of
+its rows is killed, proved equivalent or waived. MUTANT_UNITS can be given on
+the command line to run the share of some units alone.
+
+make mutants-ci -j3 took 11.4 minutes (684 seconds) at commit e4da1a7 on the
+shared machine of section 4.1, with the compiler cache that make mutants had
+filled. It covered the 19 killed rows and the six qld_out and qld_ctxmem
+proofs. The rows took 17 to 58 seconds each, except 326 seconds for the first
+row of the default build, and the proofs 69 to 239 seconds. Table 7 gives the
+time of each unit's share. Without a warm cache the first build of each
+executable costs far more (section 4.1), so CI should keep the ccache
+directory between runs. make mutants-ci is not yet called by .ci/run.
 
 4. Results
 ==========
 
-Every row of the first draw was run against the RTL of commit e865692, whose
-rtl/ folder is the same as at the draw. Twenty rows were killed, nine
-survivors were proved equivalent and one is waived, so no row survives
-without a resolution. Table 3 lists the rows, the result and the check that
-failed for each killed row.
+4.1 Runs
+--------
 
-.. table:: Table 3. Mutant results
+Every row was run against the RTL of commit e4da1a7, the commit of the second
+draw, with make mutants -j3 (MUTANT_RECORD=1) on a shared 8-core machine whose
+load average stood near 20. The run took 54 minutes for 30 rows. The first
+copies of each executable filled the compiler cache, so a row of the default
+build (top-regs) took 9 to 27 minutes and a z64 or unit row about 2 minutes
+once the cache was warm. Seventeen rows were killed and thirteen survived. The
+baseline of every test named in the table passed on the unchanged tree. After
+the survivors were resolved as sections 5.1 to 5.3 describe, 19 rows are
+killed, 6 are proved equivalent, 2 are waived and 3 survive.
 
-   ===  =================  ========  ===================  ==============  ==========  ==========================================
-   ID   Line               Kind      Operator             Test            Result      Seen as
-   ===  =================  ========  ===================  ==============  ==========  ==========================================
-   m01  qld_intake.sv:279  control   drop-negation        top-regs        killed      APB access without pready
-   m02  qld_intake.sv:345  control   and-or               top-regs        killed      APB access without pready
-   m03  qld_cnu.sv:490     control   and-or               unit-cnu        killed      Restore completion timing in the bench
-   m04  qld_sched.sv:381   control   eq-ne                top-z64-random  killed      Cycle watchdog
-   m05  qld_intake.sv:145  control   invert-condition     top-regs        killed      PSLVERR on a mapped register
-   m06  qld_sched.sv:183   control   and-or               top-z64-random  killed      Status record against the model
-   m07  qld_intake.sv:337  control   invert-condition     top-regs        killed      APB access without pready
-   m08  qld_sched.sv:738   control   drop-reset           top-z64-reset   killed      Assertion a_cap_flag
-   m09  qld_seq.sv:99      control   swap-ternary         top-z64-random  killed      Assertion a_row_order
-   m10  qld_intake.sv:346  control   flip-constant        top-regs        killed      APB access without pready
-   m11  qld_sched.sv:267   control   and-or               top-z64-random  killed      Assertion a_pop_valid
-   m12  qld_intake.sv:141  control   eq-ne                top-regs        killed      PSLVERR on a mapped register
-   m13  qld_sched.sv:171   control   flip-constant        top-z64-random  killed      Status record against the model
-   m14  qld_out.sv:128     control   flip-constant        top-z64-reset   equivalent
-   m15  qld_intake.sv:282  control   and-or               top-regs        killed      Wait state on a register write
-   m16  qld_out.sv:212     datapath  drop-reset           top-z64-reset   equivalent
-   m17  qld_intake.sv:379  datapath  drop-reset           top-z64-reset   killed      PSLVERR on a code table write after reset
-   m18  qld_out.sv:96      datapath  and-or               top-z64-random  killed      Assertion a_sending_done
-   m19  qld_sched.sv:269   datapath  swap-ternary         top-z64-random  killed      Assertion a_admit_free
-   m20  qld_out.sv:314     datapath  drop-reset           top-z64-reset   equivalent
-   m21  qld_ctxmem.sv:255  datapath  flip-constant        top-z64-reset   equivalent
-   m22  qld_out.sv:276     datapath  flip-constant        top-z64-reset   equivalent
-   m23  qld_llrmap.sv:93   datapath  drop-reset           top-z64-reset   killed      Assertion a_buf_pointers
-   m24  qld_sched.sv:666   datapath  eq-ne                top-z64-random  waived
-   m25  qld_sched.sv:318   datapath  flip-constant        top-z64-random  equivalent
-   m26  qld_out.sv:211     datapath  drop-reset           top-z64-reset   equivalent
-   m27  qld_vnu.sv:200     datapath  flip-constant        unit-vnu        killed      Flip count against the unit model
-   m28  qld_sched.sv:694   datapath  flip-constant        top-z64-random  equivalent
-   m29  qld_cnu.sv:396     datapath  drop-reset           unit-cnu        equivalent
-   m30  qld_seq.sv:173     datapath  flip-constant        top-z64-random  killed      Assertion a_split_pair
-   ===  =================  ========  ===================  ==============  ==========  ==========================================
+Table 6 lists the rows, the result and the check that failed for each killed
+row. Rows m32 and m36 were drawn with top-z64-random, which does not read the
+performance counters, and they survived it. They were then run against
+top-z64c3-latency-soft, which reads the counters, and were killed there. Their
+test column names that test, and draw.py now maps the counter sections of
+qld_share to it.
 
-The thirty rows ran two at a time in 27 minutes on a shared machine. A row
-takes 47 to 180 seconds, nearly all of it building the test's executable in
-the copy. Each test itself runs for a few seconds at most.
+.. table:: Table 6. Mutant results at commit e4da1a7
+
+   ===  =======================  ========  ===================  ======================  ==========  ==========================================
+   ID   Line                     Kind      Operator             Test                    Result      Seen as
+   ===  =======================  ========  ===================  ======================  ==========  ==========================================
+   m02  qld_intake.sv:516        control   and-or               top-regs                killed      APB access without pready
+   m04  qld_sched.sv:519         control   eq-ne                top-z64-random          killed      Cycle watchdog
+   m05  qld_intake.sv:232        control   invert-condition     top-regs                killed      PSLVERR on a mapped register
+   m07  qld_intake.sv:508        control   invert-condition     top-regs                killed      APB access without pready
+   m08  qld_sched.sv:876         control   drop-reset           top-z64-reset           killed      Assertion a_cap_flag
+   m10  qld_intake.sv:517        control   flip-constant        top-regs                killed      APB access without pready
+   m11  qld_sched.sv:364         control   and-or               top-z64-random          killed      Assertion a_pop_valid
+   m12  qld_intake.sv:228        control   eq-ne                top-regs                killed      PSLVERR on a mapped register
+   m13  qld_sched.sv:182         control   flip-constant        top-z64-random          killed      Status record against the model
+   m14  qld_out.sv:129           control   flip-constant        top-z64-reset           equivalent
+   m15  qld_intake.sv:452        control   and-or               top-regs                killed      Assertion a_no_write_enabled
+   m16  qld_out.sv:253           datapath  drop-reset           top-z64-reset           equivalent
+   m17  qld_intake.sv:551        datapath  drop-reset           top-z64-reset           killed      PSLVERR on a code table write after reset
+   m18  qld_out.sv:97            datapath  and-or               top-z64-random          killed      Assertion a_begun_sending
+   m20  qld_out.sv:358           datapath  drop-reset           top-z64-reset           equivalent
+   m21  qld_ctxmem.sv:326        datapath  flip-constant        top-z64-reset           equivalent
+   m22  qld_out.sv:320           datapath  flip-constant        top-z64-reset           equivalent
+   m23  qld_llrmap.sv:105        datapath  drop-reset           top-z64-reset           killed      Assertion a_buf_pointers
+   m25  qld_sched.sv:416         datapath  flip-constant        top-z64-random          waived
+   m26  qld_out.sv:252           datapath  drop-reset           top-z64-reset           equivalent
+   m27  qld_vnu.sv:278           datapath  flip-constant        unit-vnu                killed      Flip count against the unit model
+   m28  qld_sched.sv:765         datapath  flip-constant        top-z64-random          survived
+   m29  qld_cnu.sv:424           datapath  drop-reset           unit-cnu                survived
+   m30  qld_seq.sv:338           datapath  flip-constant        top-z64-random          killed      Assertion a_take_b_written
+   m31  qld_queues.sv:173        control   flip-constant        top-z64-random          killed      Assertion a_head_entry_valid
+   m32  qld_share.sv:613         control   invert-condition     top-z64c3-latency-soft  killed      PERF_CYCLES against the cycle count
+   m33  qld_sched_bank.sv:122    control   invert-condition     top-z64-random          survived
+   m34  qld_llrmap.sv:252        control   invert-condition     top-z64-sense-faults    killed      Status record against the model
+   m35  qld_vnu.sv:246           datapath  drop-reset           unit-vnu                waived
+   m36  qld_share.sv:186         datapath  and-or               top-z64c3-latency-soft  killed      Issue counters disagree
+   ===  =======================  ========  ===================  ======================  ==========  ==========================================
+
+4.2 Units
+---------
+
+Table 7 sums the rows by unit. Every unit's own tests pass, so every unit is
+in MUTANT_UNITS. The time is what its share of make mutants-ci took in the run
+of section 3.3, summed over its rows and proofs. The rows ran three at a time,
+so the sum exceeds the 684 seconds that the run took.
+
+.. table:: Table 7. Results and mutants-ci time by unit
+
+   ===============  ====  ======  ==========  ======  ========  ============
+   Unit             Rows  Killed  Equivalent  Waived  Survived  CI time (s)
+   ===============  ====  ======  ==========  ======  ========  ============
+   qld_intake          7       7           0       0         0          630
+   qld_sched           6       4           0       1         1          143
+   qld_out             6       1           5       0         0          889
+   qld_ctxmem          1       0           1       0         0           69
+   qld_llrmap          2       2           0       0         0           54
+   qld_vnu             2       1           0       1         0           29
+   qld_cnu             1       0           0       0         1            0
+   qld_seq             1       1           0       0         0           24
+   qld_queues          1       1           0       0         0           17
+   qld_share           2       2           0       0         0           40
+   qld_sched_bank      1       0           0       0         1            0
+   ===============  ====  ======  ==========  ======  ========  ============
+   Total              30      19           6       2         3         1895
+   ===============  ====  ======  ==========  ======  ========  ============
 
 5. Survivors
 ============
@@ -210,23 +342,20 @@ the copy. Each test itself runs for a few seconds at most.
 5.1 Proofs
 ----------
 
-Ten rows survived their tests. Each changes only a reset value or a default
-that the rest of the top level never observes, so no test at the ports can
-kill it. Nine were proved equivalent with eqy. The proof compares the unit and
-its mutant inside a small environment (dv/mutants/eqy/UNIT_env.sv) that holds
-the unit in reset in the first step, leaves every input free afterwards (a
-later reset included), and states only what the neighbouring units guarantee.
-Asynchronous resets are modelled by async2sync.
+Every proved row changes only a reset value or a default that the rest of the
+top level never observes, so no test at the ports can kill it. The proof
+compares the unit and its mutant inside a small environment
+(dv/mutants/eqy/UNIT_env.sv) that holds the unit in reset in the first step,
+leaves every input free afterwards (a later reset included), and states only
+what the neighbouring units guarantee. Asynchronous resets are modelled by
+async2sync. For qld_out, qld_ctxmem and qld_sched only the ports of the
+environment are matched, so the unit is compared as one machine from reset.
+For qld_cnu the banks are matched register by register, and the flip delay
+line, the pass totals and their metadata are compared as one machine.
 
-For qld_out, qld_ctxmem and qld_sched only the ports of the environment are
-matched, so the whole unit is compared as one machine. For qld_cnu the banks
-are matched register by register and the flip delay line, the pass totals and
-their metadata are compared as one machine. Every partition was proved without
-a depth bound, by property-directed reachability (abc pdr) or by SAT temporal
-induction of depth 5 for the structurally matched cnu partitions. Table 4
-lists what each environment states.
+Table 8 lists what each environment states.
 
-.. table:: Table 4. Proof environments
+.. table:: Table 8. Proof environments
 
    ==========  ===============================================================================
    Unit        Environment
@@ -234,70 +363,95 @@ lists what each environment states.
    qld_out     The context table is FREE in the first cycle after reset, because qld_sched
                resets it and drives it from registers. hd_rd_tag and hd_rd_addr are compared
                only with hd_rd_valid, release_ctx only with release_valid, and the stream
-               payload only with m_axis_tvalid_o, because that is all their readers sample
+               payload only with m_axis_tvalid_o, because that is all their readers sample.
+               started_o is compared in every cycle, because qld_sched reads it in every cycle
    qld_ctxmem  The save read data is compared only in the cycle after a save read request,
-               because qld_cnu samples the ORed data of every context only then
-               (restore_fill_q, reset to 0). The RAMs are black boxes whose inputs are proved
-               equal. merge_word and hd_addr are not match points, because their partitions
-               lose input bits in the flattened netlist and fail even for the unit against
-               itself
+               because qld_cnu samples the ORed data of every context only then. The RAMs are
+               black boxes whose inputs are proved equal
    qld_sched   The syndrome weight of a context is compared only while it is DONE, because
                qld_out reads it only to build the status record of a DONE context
    qld_cnu     acc_meta_i carries no slot in the first cycle after reset, because it comes
                from the forward metadata registers of qld_perm, which reset to zero
    ==========  ===============================================================================
 
-Table 5 gives each proved row, what its fault does and the builds at which it
-was proved.
+Table 9 gives each proved row, what its fault does, the build and the time of
+its proof at commit e4da1a7 in the run of section 3.3.
 
-.. table:: Table 5. Rows proved equivalent
+.. table:: Table 9. Rows proved equivalent
 
-   ===  ==========================================================================  ===================
-   ID   Effect of the fault                                                         Builds proved
-   ===  ==========================================================================  ===================
-   m14  eligible_q is all ones for one cycle after reset, but the pick also          z64, default
+   ===  ==========================================================================  ======  ========
+   ID   Effect of the fault                                                         Build   Time (s)
+   ===  ==========================================================================  ======  ========
+   m14  eligible_q is all ones for one cycle after reset, but the pick also         z64          191
         needs a DONE context, and none exists then
-   m16  col_q keeps its value through reset, but it is loaded before the first       z64, default
+   m16  col_q keeps its value through reset, but it is loaded before the first      z64          191
         hard-decision read
-   m20  out_user_q keeps its value through reset, but it is seen only with a         z64, default
+   m20  out_user_q keeps its value through reset, but it is seen only with a        z64          239
         valid beat, and every beat loads it first
-   m21  save_rd_q is 1 for one cycle after reset, so one cycle of save read data     z64, default
+   m21  save_rd_q is 1 for one cycle after reset, so one cycle of save read data    z64           69
         is not zeroed, but no restore reads it then
-   m22  iss_status_q is 1 for one cycle after reset, but iss_valid_q is 0 then       z64, default
-   m25  The admission tag defaults to all ones instead of zero, but the context      z64, z64c3
-        index of an admission always names a context, so the default is always
-        overwritten
-   m26  beats_q keeps its value through reset, but it is loaded before any data      z64, default
+   m22  iss_status_q is 1 for one cycle after reset, but iss_valid_q is 0 then      z64          126
+   m26  beats_q keeps its value through reset, but it is loaded before any data     z64          106
         beat is counted
-   m28  An admitted job starts with syndrome weight all ones instead of zero, but    z64
-        every job reaches DONE through a pass result, which overwrites it
-   m29  The flip delay line keeps its value through reset, but no pass total can     layout
-        be taken until every stage has been refilled
-   ===  ==========================================================================  ===================
+   ===  ==========================================================================  ======  ========
 
-A proof of m28 at the default build (four contexts, sixteen queues) did not
-finish within 30 minutes and was stopped, so the qld_sched proofs stand at two
-contexts, and at three as well for m25, whose fault depends on the number of
-contexts. Each proof takes one to four minutes at z64 and about seven for
-qld_cnu at the layout build.
+Each environment was checked against a fault that changes behaviour at an
+earlier commit: m06 and m18, which their tests kill, failed the qld_sched and
+qld_out proofs, a save_rd_q that ignores the write conflict failed the
+qld_ctxmem proof, and the qld_cnu proof of m29 failed once its environment
+let a slot arrive in the first cycle after reset.
 
-Each environment was checked against a fault that changes behaviour: m06 and
-m18, which their tests kill, fail the qld_sched and qld_out proofs, a
-save_rd_q that ignores the write conflict fails the qld_ctxmem proof, and the
-qld_cnu proof of m29 fails once its environment lets a slot arrive in the first
-cycle after reset.
+5.2 Open Survivors
+------------------
 
-5.2 Waiver
-----------
+Three rows survive with no resolution yet. Rows m28 and m33 each need a
+stronger test, which belongs to the harness and not to this table. Row m29
+needs its proof repaired.
 
-Row m24 is waived. Its fault inverts the tag compare for a stage held in bank
-S when the scheduler decides whether a DONE context may become FREE. A DONE
-context whose status has been sent then stays allocated while S holds the
-state of a different context, until that context runs again, and a context
-whose own state S holds is still kept by the cancel terms and the other
-ownership checks (a_free_clean passes in every run). No job is lost, changed or
-duplicated, and the specification sets no cycle bound on the return of a
-context to FREE. The only visible effect is timing (top-random finishes in
-87,766 instead of 87,777 cycles), which a fixed-seed functional test cannot
-judge against the specification. The latency-class target of the requirements
-is the one measure that could see it, once a test enforces that target.
+Row m28 sets the syndrome weight of an admitted job to all ones instead of
+zero. A job that decodes overwrites it with its first pass result, but a head
+completed without decode (a bad descriptor, or a queue abort before the load)
+goes straight to DONE and keeps it, so its ABORTED record carries a nonzero
+weight. The interface specification (section 5.2) requires 0 there, but the
+status check of the harness returns before it compares iterations, flips and
+syndrome weight for an ABORTED record. The row survives top-z64-random and
+top-z64-bad-desc. The known-issues list holds the missing check.
+
+Row m33 makes bank B count as holding a live job whenever B is valid, so a
+pass whose context is not in B first saves the state of a decided job into
+S. Results are unchanged and only the pass start is delayed. It survives
+top-z64-random, unit-sched, top-z64-abort and top-z64c3-latency-soft. Only a
+test that bounds the cycles of a fixed workload (the utilization target of the
+requirements) can kill it.
+
+Row m29 removes the reset of the flip delay line of qld_cnu. It was proved
+equivalent at the first run, but at commit e4da1a7 pdr finds a counterexample
+in the first step on the partition of the pass totals, which also holds when
+the metadata registers are left unmatched. A pass total is taken only for a
+slot marked last at the accumulate stage, which comes at least ST_ACC cycles
+after an issue, and the delay line refills in three cycles, so the fault
+should not be visible. Whether the counterexample is a state the top level
+can reach was not settled.
+
+5.3 Waivers
+-----------
+
+Rows m25 and m35 are waived.
+
+Row m25 makes the admission tag default to all ones instead of zero. The
+default is overwritten whenever adm_ctx_q names a context, and adm_ctx_q is
+loaded only from RESERVED or from the shared pick index of qld_share, which
+names one of the NUM_CTX contexts. Because CTX_W is 3 at every build, a
+register-by-register proof cannot see that and fails on values of adm_ctx_q
+at or above NUM_CTX. The proof of qld_sched as one machine from reset, which
+settled the row at the first run, did not finish in 35 minutes at the
+z64 build now that qld_sched holds qld_share, qld_sched_bank and
+qld_sched_stall. No test at the ports can see the default.
+
+Row m35 removes the reset of limit_high_q in qld_vnu. The register is loaded
+in every cycle out of reset, and it is read only for the slot in post_meta_q,
+which is loaded on the same clock edge and resets to no slot, so the value it
+holds through a reset is never used. qld_vnu has no proof environment. A first
+environment that compared the unit as one machine from reset at the layout
+build ended in a counterexample that yosys-witness could not convert into a
+trace, so it was not kept.

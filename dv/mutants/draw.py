@@ -79,6 +79,8 @@ SECTION_TESTS = {
     ("qld_intake.sv", "Counter control"): "top-z64-periphery",
     ("qld_queues.sv", "Abort progress"): "top-z64-abort",
     ("qld_queues.sv", "Code-slot use"): "top-z64-periphery",
+    ("qld_share.sv", "Event register"): "top-z64c3-latency-soft",
+    ("qld_share.sv", "Performance counters and snapshot"): "top-z64c3-latency-soft",
 }
 BROAD_TEST = "top-z64-random"
 RESET_TEST = "top-z64-reset"
