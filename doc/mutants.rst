@@ -121,12 +121,14 @@ table names none.
    qld_intake       Error status and interrupt, counter control       top-z64-periphery
    qld_queues       Abort progress                                    top-z64-abort
    qld_queues       Code-slot use                                     top-z64-periphery
+   qld_share        Event register, performance counters              top-z64c3-latency-soft
    qld_llrmap       Every line                                        top-z64-sense-faults
    qld_sched_stall  Every line                                        top-z64-stall
    ===============  ================================================  ======================
 
 The rows of the first draw keep the tests they were drawn with, under which
-every qld_llrmap line went to top-z64-random.
+every qld_llrmap line went to top-z64-random. The qld_share row of Table 3 was
+added after the second draw had been run (section 4.1).
 
 2.6 Keeping the Table Current
 -----------------------------
@@ -153,8 +155,7 @@ the commit at which their text was gone.
    m03  qld_cnu.sv:490     control   e4da1a7    The restore chain moved to qld_cnu_stage and takes
                                                 s_cancel_restore_i
    m06  qld_sched.sv:183   control   e4da1a7    load_done_i was replaced by load_end_valid_i
-   m09  qld_seq.sv:99      control   e4da1a7    The fetch counter of a pass was rewritten for
-                                                any-row lanes
+   m09  qld_seq.sv:99       control   e4da1a7    The fetch counter of a pass was rewritten
    m19  qld_sched.sv:269   datapath  e4da1a7    The cast on the shared pick index was dropped
    m24  qld_sched.sv:666   datapath  e4da1a7    The bank S hold moved to qld_sched_bank, where the
                                                 compare takes ctx_tag_i
@@ -235,9 +236,10 @@ make mutants-ci runs every killed row of the units in MUTANT_UNITS against its
 test and proves every equivalent row again, so a weakened test or an RTL
 change that breaks an equivalence fails the target. Waived rows are not run.
 The targets are independent and can run in parallel with make -j. A unit joins
-MUTANT_UNITS in the landing where its own tests first pass and every one of
-its rows is killed, proved equivalent or waived. MUTANT_UNITS can be given on
-the command line to run the share of some units alone.
+MUTANT_UNITS in the landing where its own tests first pass, and a row that
+still survives is left out of mutants-ci until it is resolved, while make
+mutants keeps failing on it. MUTANT_UNITS can be given on the command line to
+run the share of some units alone.
 
 make mutants-ci -j3 took 11.4 minutes (684 seconds) at commit e4da1a7 on the
 shared machine of section 4.1, with the compiler cache that make mutants had
@@ -399,7 +401,8 @@ Each environment was checked against a fault that changes behaviour at an
 earlier commit: m06 and m18, which their tests kill, failed the qld_sched and
 qld_out proofs, a save_rd_q that ignores the write conflict failed the
 qld_ctxmem proof, and the qld_cnu proof of m29 failed once its environment
-let a slot arrive in the first cycle after reset.
+let a slot arrive in the first cycle after reset. These checks were not
+repeated at commit e4da1a7.
 
 5.2 Open Survivors
 ------------------
@@ -411,8 +414,8 @@ needs its proof repaired.
 Row m28 sets the syndrome weight of an admitted job to all ones instead of
 zero. A job that decodes overwrites it with its first pass result, but a head
 completed without decode (a bad descriptor, or a queue abort before the load)
-goes straight to DONE and keeps it, so its ABORTED record carries a nonzero
-weight. The interface specification (section 5.2) requires 0 there, but the
+goes straight to DONE and keeps it, so its ABORTED record should carry a
+nonzero weight (found by reasoning, the record was not dumped). The interface specification (section 5.2) requires 0 there, but the
 status check of the harness returns before it compares iterations, flips and
 syndrome weight for an ABORTED record. The row survives top-z64-random and
 top-z64-bad-desc. The known-issues list holds the missing check.
@@ -439,9 +442,10 @@ can reach was not settled.
 Rows m25 and m35 are waived.
 
 Row m25 makes the admission tag default to all ones instead of zero. The
-default is overwritten whenever adm_ctx_q names a context, and adm_ctx_q is
-loaded only from RESERVED or from the shared pick index of qld_share, which
-names one of the NUM_CTX contexts. Because CTX_W is 3 at every build, a
+default is overwritten whenever adm_ctx_q names a context. adm_ctx_q is
+loaded only through latency_ctx_q and bulk_ctx_q from RESERVED or from the
+first-free pick over the NUM_CTX contexts, which returns a context index or 0,
+and all three reset to 0. Because CTX_W is 3 at every build, a
 register-by-register proof cannot see that and fails on values of adm_ctx_q
 at or above NUM_CTX. The proof of qld_sched as one machine from reset, which
 settled the row at the first run, did not finish in 35 minutes at the
