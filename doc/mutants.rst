@@ -334,7 +334,6 @@ so the sum exceeds the 684 seconds that the run took.
    qld_queues          1       1           0       0         0           17
    qld_share           2       2           0       0         0           40
    qld_sched_bank      1       0           0       0         1            0
-   ===============  ====  ======  ==========  ======  ========  ============
    Total              30      19           6       2         3         1895
    ===============  ====  ======  ==========  ======  ========  ============
 
