@@ -110,7 +110,7 @@ code=$?
 if [[ $code == 124 || $code == 137 ]]; then
   finish timeout "no result within ${test_timeout}s, log $work/test.log"
 elif [[ $code != 0 ]]; then
-  if grep -q 'watchdog\|timeout' "$work/test.log"; then
+  if grep -q 'watchdog:' "$work/test.log"; then
     finish killed "cycle watchdog"
   fi
   finish killed ""
