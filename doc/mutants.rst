@@ -447,7 +447,7 @@ first-free pick over the NUM_CTX contexts, which returns a context index or 0,
 and all three reset to 0. Because CTX_W is 3 at every build, a
 register-by-register proof cannot see that and fails on values of adm_ctx_q
 at or above NUM_CTX. The proof of qld_sched as one machine from reset, which
-settled the row at the first run, did not finish in 35 minutes at the
+settled the row at the first run, did not finish in 56 minutes at the
 z64 build now that qld_sched holds qld_share, qld_sched_bank and
 qld_sched_stall. No test at the ports can see the default.
 
