@@ -71,15 +71,21 @@ that are not built yet are listed too, because the requirements ask for them.
         layouts ran on the tree before the code-table     qld_intake, qld_perm and qld_seq had not finished. The
         change                                            code-table change on main did not yet build in every unit
                                                           (doc/synthesis.rst, section 3.3)
-   16   The harness does not check that an ABORTED        Mutant m28 (an admitted job starts with syndrome weight all
-        record carries 0 in iterations, flips and         ones) survives top-z64-random and top-z64-bad-desc. A head
-        syn_weight (interface specification, section      completed without decode keeps the admission value, so its record
-        5.2)                                              should then carry the wrong weight (found by reasoning, the
-                                                          record was not dumped)
-   17   No CI test bounds the cycles of a fixed           Mutant m33 (bank B counts as live whenever it is valid) only
+   16   No CI test bounds the cycles of a fixed           Mutant m33 (bank B counts as live whenever it is valid) only
         workload, so a fault that only delays passes      delays passes, and it survives top-z64-random, unit-sched,
         passes every test                                 top-z64-abort and top-z64c3-latency-soft
+   17   The mutant rows do not run in CI, and row m29     make mutants-ci took 11.4 minutes with a warm compiler cache and
+        survives                                          far longer with a cold one, beside the ten minutes of make lint
+                                                          elab test, so .ci/run does not call it yet. The proof that m29
+                                                          is equivalent fails at the first step of the pass-total
+                                                          partition, and whether that state is reachable is not settled
+                                                          (doc/mutants.rst)
    ===  ================================================  ==================================================================
+
+The best figures of the two attempts were 29.4% at 4:2:1:1 and 27.6% at
+8:4:2:1 (make target-share-four and target-share-binary), measured before
+soft loads and abort were merged. The present tree measures the figures of
+Table 2.
 
 The share scenarios were measured as section 8.4 of the interface
 specification defines it, with the worst error of each queue over every

@@ -263,8 +263,10 @@ copies of each executable filled the compiler cache, so a row of the default
 build (top-regs) took 9 to 27 minutes and a z64 or unit row about 2 minutes
 once the cache was warm. Seventeen rows were killed and thirteen survived. The
 baseline of every test named in the table passed on the unchanged tree. After
-the survivors were resolved as sections 5.1 to 5.3 describe, 19 rows are
-killed, 6 are proved equivalent, 2 are waived and 3 survive.
+the survivors were resolved as sections 5.1 to 5.3 describe, 20 rows are
+killed, 6 are proved equivalent, 2 are waived and 2 survive. Row m28 was
+killed by a rerun of top-z64-bad-desc alone on the later harness (section
+5.2), so the CI times of Table 7 do not include it.
 
 Table 6 lists the rows, the result and the check that failed for each killed
 row. Rows m32 and m36 were drawn with top-z64-random, which does not read the
@@ -299,7 +301,7 @@ qld_share to it.
    m25  qld_sched.sv:416         datapath  flip-constant        top-z64-random          waived
    m26  qld_out.sv:252           datapath  drop-reset           top-z64-reset           equivalent
    m27  qld_vnu.sv:278           datapath  flip-constant        unit-vnu                killed      Flip count against the unit model
-   m28  qld_sched.sv:765         datapath  flip-constant        top-z64-random          survived
+   m28  qld_sched.sv:765         datapath  flip-constant        top-z64-bad-desc        killed
    m29  qld_cnu.sv:424           datapath  drop-reset           unit-cnu                survived
    m30  qld_seq.sv:338           datapath  flip-constant        top-z64-random          killed      Assertion a_take_b_written
    m31  qld_queues.sv:173        control   flip-constant        top-z64-random          killed      Assertion a_head_entry_valid
@@ -324,7 +326,7 @@ so the sum exceeds the 684 seconds that the run took.
    Unit             Rows  Killed  Equivalent  Waived  Survived  CI time (s)
    ===============  ====  ======  ==========  ======  ========  ============
    qld_intake          7       7           0       0         0          630
-   qld_sched           6       4           0       1         1          143
+   qld_sched           6       5           0       1         0          143
    qld_out             6       1           5       0         0          889
    qld_ctxmem          1       0           1       0         0           69
    qld_llrmap          2       2           0       0         0           54
@@ -334,7 +336,7 @@ so the sum exceeds the 684 seconds that the run took.
    qld_queues          1       1           0       0         0           17
    qld_share           2       2           0       0         0           40
    qld_sched_bank      1       0           0       0         1            0
-   Total              30      19           6       2         3         1895
+   Total              30      20           6       2         2         1895
    ===============  ====  ======  ==========  ======  ========  ============
 
 5. Survivors
@@ -406,18 +408,18 @@ repeated at commit e4da1a7.
 5.2 Open Survivors
 ------------------
 
-Three rows survive with no resolution yet. Rows m28 and m33 each need a
-stronger test, which belongs to the harness and not to this table. Row m29
-needs its proof repaired.
+Two rows survive with no resolution yet. Row m33 needs a stronger test,
+which belongs to the harness and not to this table. Row m29 needs its proof
+repaired.
 
 Row m28 sets the syndrome weight of an admitted job to all ones instead of
-zero. A job that decodes overwrites it with its first pass result, but a head
-completed without decode (a bad descriptor, or a queue abort before the load)
-goes straight to DONE and keeps it, so its ABORTED record should carry a
-nonzero weight (found by reasoning, the record was not dumped). The interface specification (section 5.2) requires 0 there, but the
-status check of the harness returns before it compares iterations, flips and
-syndrome weight for an ABORTED record. The row survives top-z64-random and
-top-z64-bad-desc. The known-issues list holds the missing check.
+zero. A head completed without decode (a bad descriptor, or a queue abort
+before the load) goes straight to DONE and keeps it. It survived
+top-z64-random and the harness of commit e4da1a7, whose status check returned
+before comparing an ABORTED record with zeros. The harness now makes that
+check, and top-z64-bad-desc on the tree after it kills the row (13 ABORTED
+records with syndrome weight 65,535), so its test column names
+top-z64-bad-desc.
 
 Row m33 makes bank B count as holding a live job whenever B is valid, so a
 pass whose context is not in B first saves the state of a decided job into
