@@ -132,6 +132,16 @@ Table 4 gives the RAM bits of one context, logical and as mapped to macros.
 The macro bits are 56% above the logical bits, because the 88-word sign banks
 and the 75-word save RAM fill 128-word macros.
 
+make synth was run again on the tree at commit e4da1a7, which holds any-row
+lanes, holds, soft loads and queue abort. It stopped after 36 minutes at the
+flow's memory check, because Yosys took the per-stage data of the qld_vnu
+hold line (five stages of 5,120, 2,560 and 256 bits) for memories over the
+4,096-bit limit. Each stage is now a register of its own, and Yosys finds no
+memory when it reads qld_vnu alone, but make synth has not been run again.
+The save chunks grew with the 8-bit edge position (85 chunks at the default
+build, 87,040 logical bits), and the channel RAM is now split into an even and
+an odd bank. Table 4 does not reflect either change.
+
 3.2 Layout Build
 ----------------
 

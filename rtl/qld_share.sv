@@ -70,7 +70,9 @@ module qld_share
   localparam logic signed [SCALED_W-1:0] SCALED_MAX = {1'b0, {(SCALED_W - 1) {1'b1}}};
   localparam logic signed [SCALED_W-1:0] SCALED_MIN = {1'b1, {(SCALED_W - 1) {1'b0}}};
 
-  typedef logic [RECIP_W-1:0] recip_table_t[256];
+  // The table is packed so that synthesis builds a multiplexer, not a ROM,
+  // which the flow would refuse at 4,352 bits
+  typedef logic [255:0][RECIP_W-1:0] recip_table_t;
 
   // Constant table of round(2^16 / w), 0 for the invalid weight 0
   function automatic recip_table_t recip_table();
