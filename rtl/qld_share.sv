@@ -70,9 +70,8 @@ module qld_share
   localparam logic signed [SCALED_W-1:0] SCALED_MAX = {1'b0, {(SCALED_W - 1) {1'b1}}};
   localparam logic signed [SCALED_W-1:0] SCALED_MIN = {1'b1, {(SCALED_W - 1) {1'b0}}};
 
-  // The table is packed so that synthesis builds a multiplexer, not a ROM,
-  // which the flow would refuse at 4,352 bits
   typedef logic [255:0][RECIP_W-1:0] recip_table_t;
+  typedef logic [127:0][RECIP_W-1:0] recip_half_t;
 
   // Constant table of round(2^16 / w), 0 for the invalid weight 0
   function automatic recip_table_t recip_table();
@@ -85,6 +84,11 @@ module qld_share
   endfunction
 
   localparam recip_table_t RECIP = recip_table();
+
+  // Synthesis turns a constant table into a ROM, and the flow refuses one of
+  // 4,352 bits, so the lookup is made in two halves of 2,176 bits
+  localparam recip_half_t RECIP_LOW = RECIP[127:0];
+  localparam recip_half_t RECIP_HIGH = RECIP[255:128];
 
   if (NUM_QUEUES < 2 || NUM_QUEUES > MAX_QUEUES || NUM_CTX > MAX_CTX) begin : g_param_check
     $error("qld_share: NUM_QUEUES must be 2 to 16 and NUM_CTX at most 8");
@@ -331,6 +335,7 @@ module qld_share
   logic signed [NUM_QUEUES-1:0][     SCALED_W:0] adm_key;
   logic        [NUM_QUEUES-1:0][HELD_TERM_W-1:0] held_term;
   logic        [ DEFICIT_W-1:0]                  next_deficit;
+  logic        [   RECIP_W-1:0]                  next_recip;
 
   always_comb begin
     next_deficit = '0;
@@ -350,6 +355,7 @@ module qld_share
     end
   end
 
+  assign next_recip = next_weight[7] ? RECIP_HIGH[next_weight[6:0]] : RECIP_LOW[next_weight[6:0]];
   assign div_product = div_deficit_q * $signed({1'b0, div_recip_q});
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -360,7 +366,7 @@ module qld_share
       per_weight_q  <= '0;
     end else begin
       div_deficit_q <= scaled_deficit;
-      div_recip_q   <= RECIP[next_weight];
+      div_recip_q   <= next_recip;
       for (int q = 0; q < NUM_QUEUES; q++) begin
         if (mul_queue_q == QIDX_W'(q)) begin
           recip_q[q]      <= div_recip_q;
