@@ -50,8 +50,8 @@ that are not built yet are listed too, because the requirements ask for them.
         can wait up to one pass (about 297 cycles)
    10   make synth has not completed on the design with   A full-size run on the merged tree stopped after 36 minutes at
         any-row lanes, holds, soft loads and abort        the flow's memory check, because the stage array of the qld_vnu
-                                                          hold line was taken for a 25,600-bit memory. Each stage is now a
-                                                          register of its own, and Yosys finds no memory in qld_vnu, but the
+                                                          hold line was taken for a 25,600-bit memory and the reciprocal
+                                                          table of qld_share for a 4,352-bit ROM. Both are changed, but the
                                                           run has not been repeated. The last complete figures
                                                           (doc/synthesis.rst) predate today's RTL, so the any-row
                                                           multiplexers of qld_cnu, the qld_vnu hold line (about 39,700 flops

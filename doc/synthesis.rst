@@ -135,9 +135,10 @@ and the 75-word save RAM fill 128-word macros.
 make synth was run again on the tree at commit e4da1a7, which holds any-row
 lanes, holds, soft loads and queue abort. It stopped after 36 minutes at the
 flow's memory check, because Yosys took the per-stage data of the qld_vnu
-hold line (five stages of 5,120, 2,560 and 256 bits) for memories over the
-4,096-bit limit. Each stage is now a register of its own, and Yosys finds no
-memory when it reads qld_vnu alone, but make synth has not been run again.
+hold line (five stages of 5,120, 2,560 and 256 bits) and the constant
+reciprocal table of qld_share (256 x 17 bits) for memories over the 4,096-bit
+limit. Each hold stage is now a register of its own, and the table is looked
+up in two halves of 2,176 bits, but make synth has not been run again.
 The save chunks grew with the 8-bit edge position (85 chunks at the default
 build, 87,040 logical bits), and the channel RAM is now split into an even and
 an odd bank. Table 4 does not reflect either change.
