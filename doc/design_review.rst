@@ -55,10 +55,13 @@ row whose cover is not yet built says so.
    8    "Occupied" is undefined, and a 16-cycle         High      Occupied runs from the first slot of the first  top-util, make target-util
         turnaround gives exactly 90% with one context             pass to the final decision. Turnaround at most
                                                                   14 cycles
-   9    Slot-addressed sign RAM exceeds the 455 Kbit    High      Sign RAM per lane addressed by circulant, in    unit-model (bank rule). The make synth
-        budget                                                    two banks chosen by the code compiler           report has not completed
+   9    Slot-addressed sign RAM exceeds the 455 Kbit    High      Sign RAM per lane addressed by circulant, in    unit-model (bank rule). make synth on an
+        budget                                                    two banks chosen by the code compiler           earlier tree (doc/synthesis.rst). It has
+                                                                                                                  not completed on the present RTL
    10   Layout at Z = 64 cannot route in an hour        High      Layout runs at Z = 16, MAX_ROWS = 8, NUM_CTX =  lint-layout, elab-layout, top-layout,
-                                                                  2                                               make synth-layout
+                                                                  2, unit by unit, with every RAM of that build   make synth-layout, make pnr-UNIT (five
+                                                                  over 1,024 bits in macros                       units laid out on an earlier tree, four
+                                                                                                                  unfinished)
    11   A queue whose last job is decoding gets no      High      A queue counts as backlogged while it has a     unit-sched (backlog and forfeit rules
         credit, so its job waits behind backlogged                waiting descriptor or a job not yet decided,    against its reference)
         queues while holding a context                            and an idle queue forfeits only positive
