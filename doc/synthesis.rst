@@ -146,23 +146,28 @@ an odd bank. Table 4 does not reflect either change.
 3.2 Layout Build
 ----------------
 
-The figures of Table 5 were measured by make synth-layout on the tree at
-commit 44b9f2e with this flow set-up and the FLOP_BITS parameter applied,
-because the code-table change after that commit did not yet build in every
-unit.
+Table 5 gives two runs of make synth-layout. The first was made on the tree
+at commit 44b9f2e with this flow set-up and the FLOP_BITS parameter applied.
+The second was made on commit e804d9f, which adds any-row lanes, holds, soft
+loads, input checks, queue abort and the register periphery. The difference
+of 52,877 cells belongs to all of these together, because no run was made
+between them.
 
 .. table:: Table 5. Layout-build synthesis (make synth-layout)
 
-   ==========================================  ==========================================
-   Item                                        Value
-   ==========================================  ==========================================
-   Cells                                       128,576
-   Flops                                       22,712
-   Macros                                      12 fakeram7_128x64, 38 fakeram7_64x21
-   Standard-cell and macro area                24,341 um2
-   Worst setup slack at WC                     +587 ps (paddr_i to the LLR tables)
-   Run time and peak memory                    8 min, 0.6 GB
-   ==========================================  ==========================================
+   ==========================================  ==================  ==================
+   Item                                        44b9f2e             e804d9f
+   ==========================================  ==================  ==================
+   Cells                                       128,576             181,453
+   Flops                                       22,712              29,790
+   Macros                                      12 fakeram7_128x64  4 fakeram7_128x64
+                                               38 fakeram7_64x21   38 fakeram7_64x21
+   Standard-cell and macro area                24,341 um2          32,824 um2
+   Worst setup slack at WC                     +587 ps             +469.7 ps
+   Run time and peak memory                    8 min, 0.6 GB       7 min, 0.9 GB
+   ==========================================  ==================  ==================
+
+Both worst paths run from paddr_i to the register file of qld_intake.
 
 3.3 Unit Layouts
 ----------------

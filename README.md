@@ -101,14 +101,14 @@ are the requirements' figures.
 | RBER at FER 1e-2, soft3, model against sum-product | 1.794e-2 against 1.937e-2 (ratio 0.926) | within 8% | make fer |
 | Full-size synthesis at 450 MHz, before placement | 2,036,893 cells, worst WC setup slack +511 ps, on an earlier tree | no negative slack | make synth (doc/synthesis.rst) |
 | RAM per context | 461,824 logical bits, 720,896 in macros, on an earlier tree | about 455 Kbit | make synth |
-| Layout build synthesis at 450 MHz, before placement | 128,576 cells, worst WC setup slack +587 ps, on an earlier tree | no negative slack | make synth-layout |
+| Layout build synthesis at 450 MHz, before placement | 181,453 cells, worst WC setup slack +469.7 ps | no negative slack | make synth-layout |
 | Gate-level reset from X, layout build netlist in Icarus | every control output known for 2,000 cycles, on an earlier tree | every control output known | make gls |
-| Unit layouts at the layout build | qld_vnu, qld_sched, qld_ctxmem, qld_out and qld_llrmap pass, worst slack +254.7 ps setup and +5.0 ps hold. qld_cnu reached global route, three units unfinished | every net routed, no router DRC violation, no negative slack at WC and BC | make pnr-UNIT (doc/synthesis.rst) |
+| Unit layouts at the layout build | qld_vnu, qld_sched, qld_ctxmem, qld_out and qld_llrmap pass, worst slack +254.7 ps setup and +5.0 ps hold. qld_cnu reached global route, three units unfinished, on an earlier tree | every net routed, no router DRC violation, no negative slack at WC and BC | make pnr-UNIT (doc/synthesis.rst) |
 
 make pnr lays out the block unit by unit at the layout build (Z = 16, two
-contexts, MAX_ROWS = 8), because the whole block is 128,576 cells at that
-size. Every synthesis and layout figure above was measured on the tree of
-commit 44b9f2e, before any-row lanes, holds, soft loads and abort were added,
-with the flow set-up of syn/ and the FLOP_BITS parameter applied. make synth
+contexts, MAX_ROWS = 8), because the whole block is 181,453 cells at that
+size. The layout-build synthesis ran on the present RTL. The full-size
+synthesis, the unit layouts and the gate-level check ran on earlier trees,
+before any-row lanes, holds, soft loads and abort were added, and make synth
 has not completed on the present RTL (doc/synthesis.rst and
 doc/known_issues.rst).
