@@ -411,6 +411,16 @@ TOP_ARGS_chase-pause    := --code r889_z64.qct --queues 3 --latency-queues 2 --q
                            --latency-pause 48:2000 --bucket-rate 128 --bucket-depth 4096 \
                            --assert-targets --name pause --seed 157
 
+# Twelve latency loads paused for 500 cycles, each released after a bulk pass
+# start so that two or more contexts are occupied through every pause. A pause
+# costs at most 32 idle cycles, so it must issue at least 90% of its cycles.
+TOP_NAMES    += chase-pause-short
+TOP_BIN_chase-pause-short  := $(TB_SIM_Z64C3)
+TOP_ARGS_chase-pause-short := --code r889_z64.qct --queues 3 --latency-queues 2 --queue-jobs 4,4,12 \
+                              --queue-rber 2e-2,2e-2,1e-3 --queue-cap 60,60,20 --latency-gap 100:400 \
+                              --latency-phase 7 --latency-pause 48:500 --bucket-rate 128 \
+                              --bucket-depth 4096 --perf --assert-targets --name pause-short --seed 157
+
 TOP_NAMES    += latency-boundary
 TOP_BIN_latency-boundary  := $(TB_SIM_Z64C3)
 TOP_ARGS_latency-boundary := --code r889_z64.qct --queues 3 --latency-queues 2 --queue-jobs 2,2,12 \
