@@ -302,11 +302,11 @@ qld_share to it.
    m26  qld_out.sv:252           datapath  drop-reset           top-z64-reset           equivalent
    m27  qld_vnu.sv:278           datapath  flip-constant        unit-vnu                killed      Flip count against the unit model
    m28  qld_sched.sv:765         datapath  flip-constant        top-z64-bad-desc        killed
-   m29  qld_cnu.sv:424           datapath  drop-reset           unit-cnu                survived
+   m29  qld_cnu.sv:424           datapath  drop-reset           unit-cnu                equivalent
    m30  qld_seq.sv:338           datapath  flip-constant        top-z64-random          killed      Assertion a_take_b_written
    m31  qld_queues.sv:173        control   flip-constant        top-z64-random          killed      Assertion a_head_entry_valid
    m32  qld_share.sv:613         control   invert-condition     top-z64c3-latency-soft  killed      PERF_CYCLES against the cycle count
-   m33  qld_sched_bank.sv:122    control   invert-condition     top-z64-random          survived
+   m33  qld_sched_bank.sv:122    control   invert-condition     top-chase-pause-short   killed      Issue rate over the paused loads
    m34  qld_llrmap.sv:252        control   invert-condition     top-z64-sense-faults    killed      Status record against the model
    m35  qld_vnu.sv:246           datapath  drop-reset           unit-vnu                waived
    m36  qld_share.sv:186         datapath  and-or               top-z64c3-latency-soft  killed      Issue counters disagree
@@ -331,12 +331,12 @@ so the sum exceeds the 684 seconds that the run took.
    qld_ctxmem          1       0           1       0         0           69
    qld_llrmap          2       2           0       0         0           54
    qld_vnu             2       1           0       1         0           29
-   qld_cnu             1       0           0       0         1            0
+   qld_cnu             1       0           1       0         0          495
    qld_seq             1       1           0       0         0           24
    qld_queues          1       1           0       0         0           17
    qld_share           2       2           0       0         0           40
-   qld_sched_bank      1       0           0       0         1            0
-   Total              30      20           6       2         2         1895
+   qld_sched_bank      1       1           0       0         0          118
+   Total              30      21           7       2         0         2508
    ===============  ====  ======  ==========  ======  ========  ============
 
 5. Survivors
@@ -356,6 +356,12 @@ environment are matched, so the unit is compared as one machine from reset.
 For qld_cnu the banks are matched register by register, and the flip delay
 line, the pass totals and their metadata are compared as one machine.
 
+eqy cuts the design into partitions at matched signals, and a matched signal
+is a free input of every partition that reads it. A signal that the
+environment constrains, such as the reset of the first step, is therefore left
+unmatched under every name it carries in the unit and its submodules, or the
+constraint is lost at the cut.
+
 Table 8 lists what each environment states.
 
 .. table:: Table 8. Proof environments
@@ -373,12 +379,14 @@ Table 8 lists what each environment states.
                black boxes whose inputs are proved equal
    qld_sched   The syndrome weight of a context is compared only while it is DONE, because
                qld_out reads it only to build the status record of a DONE context
-   qld_cnu     acc_meta_i carries no slot in the first cycle after reset, because it comes
-               from the forward metadata registers of qld_perm, which reset to zero
+   qld_cnu     acc_meta_i carries no slot in the first cycle after any reset, because it
+               comes from the forward metadata registers of qld_perm, which reset to zero on
+               the same rst_ni
    ==========  ===============================================================================
 
 Table 9 gives each proved row, what its fault does, the build and the time of
-its proof at commit e4da1a7 in the run of section 3.3.
+its proof at commit e4da1a7 in the run of section 3.3. Row m29 was proved
+later (section 5.2).
 
 .. table:: Table 9. Rows proved equivalent
 
@@ -396,21 +404,29 @@ its proof at commit e4da1a7 in the run of section 3.3.
    m22  iss_status_q is 1 for one cycle after reset, but iss_valid_q is 0 then      z64          126
    m26  beats_q keeps its value through reset, but it is loaded before any data     z64          106
         beat is counted
+   m29  flips_q keeps its value through reset, but a pass total reads it only       layout       495
+        three cycles after it was written, and never before the fourth cycle
+        after reset
    ===  ==========================================================================  ======  ========
 
 Each environment was checked against a fault that changes behaviour at an
 earlier commit: m06 and m18, which their tests kill, failed the qld_sched and
-qld_out proofs, a save_rd_q that ignores the write conflict failed the
-qld_ctxmem proof, and the qld_cnu proof of m29 failed once its environment
-let a slot arrive in the first cycle after reset. These checks were not
-repeated at commit e4da1a7.
+qld_out proofs, and a save_rd_q that ignores the write conflict failed the
+qld_ctxmem proof. These checks were not repeated at commit e4da1a7. The
+qld_cnu environment was checked again with dv/mutants/eqy/m29.eqy on the RTL
+of commit 4da5fa0. With its first-cycle rule removed, so that a slot may reach
+the accumulate stage in the first cycle after reset, pdr found the pass totals
+of m29 not equivalent.
 
-5.2 Open Survivors
-------------------
+5.2 Resolved Survivors
+----------------------
 
-Two rows survive with no resolution yet. Row m33 needs a stronger test,
-which belongs to the harness and not to this table. Row m29 needs its proof
-repaired.
+No row survives. Rows m28 and m33 are killed by tests written after the first
+run, and row m29 is proved equivalent. The rows of m29 and m33 in Tables 6
+and 7 give the results of this section, which were run on the RTL of commit
+4da5fa0 on the shared machine of section 4.1, at a load average between 14
+and 33. Their times in Table 7 come from these runs and not from the run of
+section 3.3.
 
 Row m28 sets the syndrome weight of an admitted job to all ones instead of
 zero. A head completed without decode (a bad descriptor, or a queue abort
@@ -421,21 +437,51 @@ check, and top-z64-bad-desc on the tree after it kills the row (13 ABORTED
 records with syndrome weight 65,535), so its test column names
 top-z64-bad-desc.
 
-Row m33 makes bank B count as holding a live job whenever B is valid, so a
-pass whose context is not in B first saves the state of a decided job into
-S. Results are unchanged and only the pass start is delayed. It survives
-top-z64-random, unit-sched, top-z64-abort and top-z64c3-latency-soft. Only a
-test that bounds the cycles of a fixed workload (the utilization target of the
-requirements) can kill it.
+Row m33 makes bank B count as holding a live job whenever B is valid. The end
+of a job clears B, so B names a job that is not alive only in short windows,
+such as the one between the abandonment of a chased latency pass and the
+return of its void result. In the z64c3 tests a pass started in such a window
+only after an abandoned chase. That pass then takes the void state into S,
+which keeps S busy for about ten cycles and drops the copy that S held. The
+bulk context whose newest state is only in its save RAM misses its restore,
+because nothing is staged while the latency load waits with tokens, so the
+other bulk context runs alone at 144 of every 157 cycles until the load
+resumes. Results are unchanged.
 
-Row m29 removes the reset of the flip delay line of qld_cnu. It was proved
-equivalent at the first run, but at commit e4da1a7 pdr finds a counterexample
-in the first step on the partition of the pass totals, which also holds when
-the metadata registers are left unmatched. A pass total is taken only for a
-slot marked last at the accumulate stage, which comes at least ST_ACC cycles
-after an issue, and the delay line refills in three cycles, so the fault
-should not be visible. Whether the counterexample is a state the top level
-can reach was not settled.
+The row survived top-z64-random, unit-sched, top-z64-abort and
+top-z64c3-latency-soft at the first run. On the RTL of commit 4da5fa0 it
+survived every top-level test of the z64 and z64c3 builds, including those
+that assert the issue and latency targets. top-chase-pause, whose latency
+loads pause for 2,000 cycles, read 90.4% issue over the pauses with the fault
+and 96.6% without it, and met its 90% target both ways. A new test,
+top-chase-pause-short, was therefore written from the interface
+specification. It pauses twelve latency loads for 500 cycles each, releases
+each latency job after a bulk pass start so that two or more contexts are
+occupied through every pause, and asserts the 90% issue target over the
+pauses. The unchanged design reads 93.2% and the mutant 88.0%, so make
+mutant-m33 kills the row in 118 seconds. Note that section 8.3 of the
+interface specification allows a pause at most 32 idle cycles, which would
+give 93.6%, and the unchanged design spends 34 (known issue 16).
+
+Row m29 removes the reset of the flip delay line of qld_cnu. A pass total
+reads the last of its three stages, which holds the flip count of three
+cycles earlier, and only for a slot marked last at the accumulate stage.
+After any reset the first slot reaches that stage no earlier than the second
+cycle (Table 8), so every value read was written after the reset, and the
+fault cannot be seen. The proof of the first run no longer holds at commit
+e4da1a7, because qld_cnu.eqy matches the reset and the accumulate valid under
+their names in qld_cnu_stage (u_stage.rst_ni and u_stage.acc_valid_i). The
+pass-total partition is cut there, sees both as free inputs, and pdr finds a
+slot in the first step. SAT induction now proves that partition first, which
+prove.sh rejects for a changed partition.
+
+dv/mutants/eqy/m29.eqy leaves both signals unmatched under every name, so the
+reset of the first step and the rule of Table 8 reach the pass totals. It
+names that partition pass_totals and pins pdr to it, and SAT induction takes
+the unchanged partitions. The proof adds no assumption to Table 8. make
+mutant-prove-m29 passed at the layout build in 495 seconds. pdr proved
+pass_totals in 2 seconds, SAT induction proved the other 143 partitions, and
+prove.sh found pass_totals the only changed partition.
 
 5.3 Waivers
 -----------

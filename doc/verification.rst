@@ -186,6 +186,8 @@ dv/builds.mk. Table 4 lists them.
    top-latency           z64c3      Latency bound with bulk jobs at capped 60 iterations
    top-chase-pause       z64c3      Latency loads paused 2,000 cycles in mid-pass, the chased
                                     pass abandoned, issue rate over the pauses at least 90%
+   top-chase-pause-      z64c3      Latency loads paused 500 cycles beside decoding bulk
+   short                            contexts, issue rate over the pauses at least 90%
    top-latency-boundary  z64c3      Latency pass 0 is the first pass started after its first
                                     beat while bank S holds a bulk context, latency bound
    top-latency-          z64c3      Latency loads interleaved with hard bulk loads beside
