@@ -456,9 +456,8 @@ loads pause for 2,000 cycles, read 90.4% issue over the pauses with the fault
 and 96.6% without it, and met its 90% target both ways. A new test,
 top-chase-pause-short, was therefore written from the interface
 specification. It pauses twelve latency loads for 500 cycles each, releases
-each latency job after a bulk pass start so that two or more contexts are
-occupied through every pause, and asserts the 90% issue target over the
-pauses. The unchanged design reads 93.2% and the mutant 88.0%, so make
+each latency job after a bulk pass start so that bulk contexts decode through
+the pauses, and asserts the 90% issue target over the pauses. The unchanged design reads 93.2% and the mutant 88.0%, so make
 mutant-m33 kills the row in 118 seconds. Note that section 8.3 of the
 interface specification allows a pause at most 32 idle cycles, which would
 give 93.6%, and the unchanged design spends 34 (known issue 16).

@@ -411,9 +411,9 @@ TOP_ARGS_chase-pause    := --code r889_z64.qct --queues 3 --latency-queues 2 --q
                            --latency-pause 48:2000 --bucket-rate 128 --bucket-depth 4096 \
                            --assert-targets --name pause --seed 157
 
-# Twelve latency loads paused for 500 cycles, each released after a bulk pass
-# start so that two or more contexts are occupied through every pause. A pause
-# costs at most 32 idle cycles, so it must issue at least 90% of its cycles.
+# Twelve latency loads paused for 500 cycles in mid-pass. Each latency job is
+# released after a bulk pass start, so bulk contexts decode through the
+# pauses and the 90% issue target applies there.
 TOP_NAMES    += chase-pause-short
 TOP_BIN_chase-pause-short  := $(TB_SIM_Z64C3)
 TOP_ARGS_chase-pause-short := --code r889_z64.qct --queues 3 --latency-queues 2 --queue-jobs 4,4,12 \
