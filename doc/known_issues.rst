@@ -72,14 +72,15 @@ that are not built yet are listed too, because the requirements ask for them.
         change                                            code-table change on main did not yet build in every unit
                                                           (doc/synthesis.rst, section 3.3)
    16   A paused latency load costs 34 idle cycles,       top-chase-pause-short reads 93.2% issue over twelve pauses of 500
-        against at most 32 in the interface               cycles, which is 34 idle cycles a pause: the 32 bubbles of the
-        specification (section 8.3)                       abandoned chase and 2 cycles before the next pass starts. The 90%
-                                                          target is met. Nothing is staged while the load waits, so a bulk
-                                                          context whose state is only in its save RAM is restored only if
-                                                          its restore starts before the void result of the abandoned pass
-                                                          returns. Otherwise the other bulk context runs alone at 144 of
-                                                          every 157 cycles until the load resumes, as mutant m33 shows
-                                                          (found by reasoning, not seen on the unchanged design)
+        against at most 32 in the interface               cycles, which is 34 idle cycles a pause, 32 of them the bubbles
+        specification (section 8.3)                       of the abandoned chase. The 90% target is met. Nothing is staged
+                                                          while the load waits, so the bulk context that is not in B runs
+                                                          during the pause only if S still holds it or its restore starts
+                                                          before the void result of the abandoned pass returns, 12 cycles
+                                                          after the abandonment. Otherwise the bulk context in B runs
+                                                          alone at 144 of every 157 cycles until the load resumes, as
+                                                          mutant m33 shows (found by reasoning, not seen on the unchanged
+                                                          design)
    17   The mutant rows do not run in CI, and row m29     make mutants-ci took 11.4 minutes with a warm compiler cache and
         survives                                          far longer with a cold one, beside the ten minutes of make lint
                                                           elab test, so .ci/run does not call it yet. The proof that m29

@@ -441,12 +441,13 @@ Row m33 makes bank B count as holding a live job whenever B is valid. The end
 of a job clears B, so B names a job that is not alive only in short windows,
 such as the one between the abandonment of a chased latency pass and the
 return of its void result. In the z64c3 tests a pass started in such a window
-only after an abandoned chase. That pass then takes the void state into S,
-which keeps S busy for about ten cycles and drops the copy that S held. The
-bulk context whose newest state is only in its save RAM misses its restore,
-because nothing is staged while the latency load waits with tokens, so the
-other bulk context runs alone at 144 of every 157 cycles until the load
-resumes. Results are unchanged.
+only after an abandoned chase. That pass then takes the void state into S.
+The take drops any copy that S held and keeps S busy for about ten cycles,
+past the return of the void result, and from then on nothing is staged while
+the latency load waits with tokens. The other bulk context, whose newest state
+is now only in its save RAM, is not restored until the load resumes, and the
+bulk context in B runs alone at 144 of every 157 cycles. Results are
+unchanged.
 
 The row survived top-z64-random, unit-sched, top-z64-abort and
 top-z64c3-latency-soft at the first run. On the RTL of commit 4da5fa0 it
