@@ -455,13 +455,14 @@ survived every top-level test of the z64 and z64c3 builds, including those
 that assert the issue and latency targets. top-chase-pause, whose latency
 loads pause for 2,000 cycles, read 90.4% issue over the pauses with the fault
 and 96.6% without it, and met its 90% target both ways. A new test,
-top-chase-pause-short, was therefore written from the interface
-specification. It pauses twelve latency loads for 500 cycles each, releases
-each latency job after a bulk pass start so that bulk contexts decode through
-the pauses, and asserts the 90% issue target over the pauses. The unchanged design reads 93.2% and the mutant 88.0%, so make
-mutant-m33 kills the row in 118 seconds. Note that section 8.3 of the
-interface specification allows a pause at most 32 idle cycles, which would
-give 93.6%, and the unchanged design spends 34 (known issue 16).
+top-chase-pause-short, was therefore written from the interface specification.
+It pauses twelve latency loads for 500 cycles each, releases each latency job
+after a bulk pass start so that bulk contexts decode through the pauses, and
+asserts the 90% issue target over the pauses. The unchanged design reads 93.2%
+and the mutant 88.0%, so make mutant-m33 kills the row in 118 seconds. Note
+that section 8.3 of the interface specification allows a pause at most 32 idle
+cycles, which would give 93.6%, and the unchanged design spends 34 (known
+issue 16).
 
 Row m29 removes the reset of the flip delay line of qld_cnu. A pass total
 reads the last of its three stages, which holds the flip count of three
@@ -471,8 +472,8 @@ cycle (Table 8), so every value read was written after the reset, and the
 fault cannot be seen. The proof of the first run no longer holds at commit
 e4da1a7, because qld_cnu.eqy matches the reset and the accumulate valid under
 their names in qld_cnu_stage (u_stage.rst_ni and u_stage.acc_valid_i). The
-pass-total partition is cut there, sees both as free inputs, and pdr finds a
-slot in the first step. SAT induction now proves that partition first, which
+pass-total partition is cut there and sees both as free inputs, so pdr
+found a slot in the first step. SAT induction now proves that partition first, which
 prove.sh rejects for a changed partition.
 
 dv/mutants/eqy/m29.eqy leaves both signals unmatched under every name, so the
