@@ -452,7 +452,8 @@ unchanged.
 The row survived top-z64-random, unit-sched, top-z64-abort and
 top-z64c3-latency-soft at the first run. On the RTL of commit 4da5fa0 it
 survived every top-level test of the z64 and z64c3 builds, including those
-that assert the issue and latency targets. top-chase-pause, whose latency
+that assert the issue and latency targets, and top-share, a known failure,
+failed with and without it. top-chase-pause, whose latency
 loads pause for 2,000 cycles, read 90.4% issue over the pauses with the fault
 and 96.6% without it, and met its 90% target both ways. A new test,
 top-chase-pause-short, was therefore written from the interface specification.
