@@ -331,12 +331,12 @@ so the sum exceeds the 684 seconds that the run took.
    qld_ctxmem          1       0           1       0         0           69
    qld_llrmap          2       2           0       0         0           54
    qld_vnu             2       1           0       1         0           29
-   qld_cnu             1       0           1       0         0          495
+   qld_cnu             1       0           1       0         0          471
    qld_seq             1       1           0       0         0           24
    qld_queues          1       1           0       0         0           17
    qld_share           2       2           0       0         0           40
    qld_sched_bank      1       1           0       0         0          118
-   Total              30      21           7       2         0         2508
+   Total              30      21           7       2         0         2484
    ===============  ====  ======  ==========  ======  ========  ============
 
 5. Survivors
@@ -404,7 +404,7 @@ later (section 5.2).
    m22  iss_status_q is 1 for one cycle after reset, but iss_valid_q is 0 then      z64          126
    m26  beats_q keeps its value through reset, but it is loaded before any data     z64          106
         beat is counted
-   m29  flips_q keeps its value through reset, but a pass total reads it only       layout       495
+   m29  flips_q keeps its value through reset, but a pass total reads it only       layout       471
         three cycles after it was written, and never before the fourth cycle
         after reset
    ===  ==========================================================================  ======  ========
@@ -481,7 +481,7 @@ dv/mutants/eqy/m29.eqy leaves both signals unmatched under every name, so the
 reset of the first step and the rule of Table 8 reach the pass totals. It
 names that partition pass_totals and pins pdr to it, and SAT induction takes
 the unchanged partitions. The proof adds no assumption to Table 8. make
-mutant-prove-m29 passed at the layout build in 495 seconds. pdr proved
+mutant-prove-m29 passed at the layout build in 471 seconds. pdr proved
 pass_totals in 2 seconds, SAT induction proved the other 143 partitions, and
 prove.sh found pass_totals the only changed partition.
 
