@@ -453,17 +453,19 @@ The row survived top-z64-random, unit-sched, top-z64-abort and
 top-z64c3-latency-soft at the first run. On the RTL of commit 4da5fa0 it
 survived every top-level test of the z64 and z64c3 builds, including those
 that assert the issue and latency targets, and top-share, a known failure,
-failed with and without it. top-chase-pause, whose latency
-loads pause for 2,000 cycles, read 90.4% issue over the pauses with the fault
-and 96.6% without it, and met its 90% target both ways. A new test,
-top-chase-pause-short, was therefore written from the interface specification.
-It pauses twelve latency loads for 500 cycles each, releases each latency job
-after a bulk pass start so that bulk contexts decode through the pauses, and
-asserts the 90% issue target over the pauses. The unchanged design reads 93.2%
-and the mutant 88.0%, so make mutant-m33 kills the row in 118 seconds. Note
-that section 8.3 of the interface specification allows a pause at most 32 idle
-cycles, which would give 93.6%, and the unchanged design spends 34 (known
-issue 16).
+failed with and without it. At the default build, make target-util and
+target-latency passed with the fault and met every target. Their worst
+latencies (1,589 cycles against 1,680 and 1,721 against 1,840) equal those of
+known issue 2. top-chase-pause, whose latency loads pause for 2,000 cycles,
+read 90.4% issue over the pauses with the fault and 96.6% without it, and met
+its 90% target both ways. A new test, top-chase-pause-short, was therefore
+written from the interface specification. It pauses twelve latency loads for
+500 cycles each, releases each latency job after a bulk pass start so that
+bulk contexts decode through the pauses, and asserts the 90% issue target over
+the pauses. The unchanged design reads 93.2% and the mutant 88.0%, so make
+mutant-m33 kills the row in 118 seconds. Note that section 8.3 of the
+interface specification allows a pause at most 32 idle cycles, which would
+give 93.6%, and the unchanged design spends 34 (known issue 16).
 
 Row m29 removes the reset of the flip delay line of qld_cnu. A pass total
 reads the last of its three stages, which holds the flip count of three
