@@ -23,6 +23,8 @@ $(MODEL_OBJ)/%.o: $(MODEL_DIR)/%.cpp $(MODEL_DIR)/qld_model.h
 	@mkdir -p $(@D)
 	$(CXX) $(CXXFLAGS) $(MODEL_FLAGS) -c $< -o $@
 
+$(MODEL_OBJ)/qld_ref.o: $(MODEL_ROOT)/sw/qld_regs.h
+
 $(MODEL_LIB): $(MODEL_LIB_OBJ)
 	@rm -f $@
 	ar rcs $@ $^

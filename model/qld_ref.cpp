@@ -7,6 +7,7 @@
 #include <cmath>
 #include <cstdio>
 #include <cstdlib>
+#include <fstream>
 #include <sstream>
 #include <stdexcept>
 #include <string>
@@ -14,6 +15,7 @@
 #include <vector>
 
 #include "qld_model.h"
+#include "../sw/qld_regs.h"
 
 namespace {
 
@@ -33,11 +35,12 @@ std::string usage() {
     table += (e ? "," : "") + std::to_string(defaults.llr_table[e]);
     soft_table += (e ? "," : "") + std::to_string(kSoftTable[e]);
   }
-  return "usage: qld_ref decode|fer|sense|table --code NAME [options]\n"
+  return "usage: qld_ref decode|fer|sense|table|vectors --code NAME [options]\n"
          "  decode                           decode one frame and print its pass trace\n"
          "  fer                              frame error rate over an RBER range\n"
          "  sense                            write frames of sense data to stdout\n"
          "  table                            print the code table as written over APB\n"
+         "  vectors                          write gate-level test vectors to --out\n"
          "  --sense hard|soft1|soft2|soft3   sense mode (hard)\n"
          "  --rber A | A:B                   raw bit error rate, or a range\n"
          "  --points N                       points across a range, evenly spaced (5)\n"
@@ -51,7 +54,10 @@ std::string usage() {
          "  --limit N                        v2c limit L (2^(msg_w-1) - 1)\n"
          "  --llr e0,...,e7                  LLR table (hard " + table + ", soft " + soft_table + ")\n"
          "  --threads N                      worker threads for fer (all cores)\n"
-         "  --max-rows N                     MAX_ROWS of the build for table (20)\n";
+         "  --max-rows N                     MAX_ROWS of the build for table and vectors (20)\n"
+         "  --out DIR                        folder for vectors\n"
+         "  --job SENSE:RBER:CAP:QUEUE       one job of vectors, repeated for more\n"
+         "  --latency Q                      queue Q is latency class in vectors\n";
 }
 
 struct UsageError : std::runtime_error {
@@ -61,6 +67,13 @@ struct UsageError : std::runtime_error {
 // -----------------------------------------------------------------------------
 // Options
 // -----------------------------------------------------------------------------
+struct VectorJob {
+  int sense = qld::SENSE_HARD;
+  double rber = 0.0;
+  int iter_cap = 0;
+  int queue = 0;
+};
+
 struct Options {
   std::string command;
   std::string code;
@@ -78,6 +91,9 @@ struct Options {
   bool have_limit = false;
   bool have_table = false;
   DecodeConfig config;
+  std::string out;
+  std::vector<VectorJob> jobs;
+  int latency_queue = -1;
 };
 
 long parse_long(const std::string& option, const std::string& text, long low, long high) {
@@ -107,12 +123,30 @@ double parse_rate(const std::string& text) {
   return value;
 }
 
+// SENSE:RBER:CAP:QUEUE, for example soft2:3e-2:8:1
+VectorJob parse_job(const std::string& text) {
+  std::vector<std::string> fields;
+  std::stringstream list(text);
+  std::string field;
+  while (std::getline(list, field, ':')) fields.push_back(field);
+  if (fields.size() != 4) throw UsageError("--job takes SENSE:RBER:CAP:QUEUE");
+
+  VectorJob job;
+  const auto name = std::find(std::begin(kSenseNames), std::end(kSenseNames), fields[0]);
+  if (name == std::end(kSenseNames)) throw UsageError("--job sense must be hard, soft1, soft2 or soft3");
+  job.sense = static_cast<int>(name - std::begin(kSenseNames));
+  job.rber = parse_rate(fields[1]);
+  job.iter_cap = static_cast<int>(parse_long("--job cap", fields[2], 0, 255));
+  job.queue = static_cast<int>(parse_long("--job queue", fields[3], 0, 15));
+  return job;
+}
+
 Options parse_options(int argc, char** argv) {
   if (argc < 2) throw UsageError("no command");
   Options options;
   options.command = argv[1];
   if (options.command != "decode" && options.command != "fer" && options.command != "sense" &&
-      options.command != "table") {
+      options.command != "table" && options.command != "vectors") {
     throw UsageError("unknown command " + options.command);
   }
 
@@ -175,6 +209,12 @@ Options parse_options(int argc, char** argv) {
       options.threads = static_cast<int>(parse_long(option, value, 1, 256));
     } else if (option == "--max-rows") {
       options.max_rows = static_cast<int>(parse_long(option, value, 1, 20));
+    } else if (option == "--out") {
+      options.out = value;
+    } else if (option == "--job") {
+      options.jobs.push_back(parse_job(value));
+    } else if (option == "--latency") {
+      options.latency_queue = static_cast<int>(parse_long(option, value, 0, 15));
     } else {
       throw UsageError("unknown option " + option);
     }
@@ -183,8 +223,17 @@ Options parse_options(int argc, char** argv) {
   // Cross checks
   if (options.code.empty()) throw UsageError("--code is required");
   if (options.command == "table") return options;
-  if (!options.have_rber) throw UsageError("--rber is required");
   const int max_magnitude = (1 << (options.config.msg_w - 1)) - 1;
+  if (options.command == "vectors") {
+    if (options.out.empty()) throw UsageError("vectors needs --out");
+    if (options.jobs.empty()) throw UsageError("vectors needs at least one --job");
+    if (!options.have_limit) options.config.limit = max_magnitude;
+    if (options.config.offset > max_magnitude || options.config.limit > max_magnitude) {
+      throw UsageError("--offset and --limit must not exceed " + std::to_string(max_magnitude));
+    }
+    return options;
+  }
+  if (!options.have_rber) throw UsageError("--rber is required");
   if (!options.have_limit) options.config.limit = max_magnitude;
   if (!options.have_table && options.sense != qld::SENSE_HARD) options.config.llr_table = kSoftTable;
   if (options.config.offset > max_magnitude || options.config.limit > max_magnitude) {
@@ -392,6 +441,174 @@ int run_table(const Options& options) {
 }
 
 // -----------------------------------------------------------------------------
+// vectors
+// -----------------------------------------------------------------------------
+// Gate-level test vectors, one $readmemh file each. Every job runs on code
+// slot 0, hard jobs with LLR table 0 and soft jobs with table 1.
+constexpr int kVectorJobBase = 0x1A7;
+constexpr int kStatusBits = 73;
+
+using Word256 = std::array<uint64_t, 4>;
+
+void set_bits(Word256& word, int low, int width, uint64_t value) {
+  for (int b = 0; b < width; ++b) {
+    if ((value >> b & 1) != 0) word[(low + b) / 64] |= 1ull << ((low + b) % 64);
+  }
+}
+
+std::string hex_text(const Word256& word, int digits) {
+  std::string text;
+  for (int d = digits - 1; d >= 0; --d) text += "0123456789abcdef"[word[d / 16] >> (4 * (d % 16)) & 0xF];
+  return text;
+}
+
+std::string hex_text(uint64_t value, int digits) { return hex_text(Word256{{value, 0, 0, 0}}, digits); }
+
+class VectorFile {
+ public:
+  VectorFile(const std::string& folder, const std::string& name, const std::string& header)
+      : path_(folder + "/" + name), stream_(path_) {
+    if (!stream_) throw std::runtime_error("cannot write " + path_);
+    stream_ << "// " << header << "\n";
+  }
+  void line(const std::string& text) { stream_ << text << "\n"; }
+  void close() {
+    stream_.close();
+    if (!stream_) throw std::runtime_error("write to " + path_ + " failed");
+  }
+
+ private:
+  std::string path_;
+  std::ofstream stream_;
+};
+
+uint32_t llr_word(const std::array<int, 8>& table) {
+  uint32_t word = 0;
+  for (int e = 0; e < 8; ++e) word |= QLD_LLR_ENTRY(e, table[e]);
+  return word;
+}
+
+int run_vectors(const Options& options) {
+  const Code code = qld::load_code(options.code);
+  const qld::Encoder encoder(code);
+  const qld::SlotTable table = qld::compile_code(code, options.max_rows);
+  if (code.z > 256) throw std::runtime_error("vectors: Z above the stream width");
+
+  std::string command = "generated by qld_ref vectors --code " + options.code + ", do not edit";
+  VectorFile counts(options.out, "counts.hex", command);
+  VectorFile apb(options.out, "apb.hex", command);
+  VectorFile descs(options.out, "desc.hex", command);
+  VectorFile jobs(options.out, "jobs.hex", command);
+  VectorFile sense(options.out, "sense.hex", command);
+  VectorFile expect_user(options.out, "expect_user.hex", command);
+  VectorFile expect_data(options.out, "expect_data.hex", command);
+  VectorFile summary(options.out, "jobs.txt", command);
+
+  // Register programming
+  std::array<int, 8> hard_table = options.config.llr_table;
+  std::vector<std::pair<uint32_t, uint32_t>> writes;
+  writes.emplace_back(QLD_LLR_TABLE(0), llr_word(hard_table));
+  writes.emplace_back(QLD_LLR_TABLE(1), llr_word(kSoftTable));
+  for (int s = 0; s < table.slots(); ++s) {
+    for (int w = 0; w < 5; ++w) writes.emplace_back(QLD_CODE_TABLE(0, s, w), table.words[s][w]);
+  }
+  writes.emplace_back(QLD_CODE_GEOM(0), QLD_CODE_GEOM_VALUE(code.rows, code.cols, code.data_cols));
+  writes.emplace_back(QLD_CODE_SLOTS(0), QLD_CODE_SLOTS_VALUE(table.slots(), table.hold));
+  writes.emplace_back(QLD_CODE_ARITH(0), QLD_CODE_ARITH_VALUE(options.config.offset, options.config.limit));
+  writes.emplace_back(QLD_CODE_CTRL(0), QLD_CODE_CTRL_ENABLE);
+  std::array<bool, 16> used{};
+  for (const VectorJob& job : options.jobs) used[job.queue] = true;
+  for (int q = 0; q < 16; ++q) {
+    if (!used[q]) continue;
+    const uint32_t latency = q == options.latency_queue ? QLD_QUEUE_CFG_LATENCY : 0;
+    writes.emplace_back(QLD_QUEUE_CFG(q), QLD_QUEUE_CFG_ENABLE | latency | QLD_QUEUE_CFG_WEIGHT(1));
+  }
+  for (const auto& write : writes) apb.line(hex_text(static_cast<uint64_t>(write.first) << 32 | write.second, 12));
+
+  counts.line(hex_text(writes.size(), 8));
+  counts.line(hex_text(options.jobs.size(), 8));
+  counts.line(hex_text(static_cast<uint64_t>(code.cols), 8));
+
+  // Jobs in submission order
+  summary.line("job    queue  sense  rber        errors  result         iterations  flips  syn_weight  seq");
+  std::array<int, 16> sequence{};
+  int sense_beats = 0;
+  int expect_beats = 0;
+  for (size_t j = 0; j < options.jobs.size(); ++j) {
+    const VectorJob& job = options.jobs[j];
+    const int job_id = kVectorJobBase + static_cast<int>(j);
+    const int tbl = job.sense == qld::SENSE_HARD ? 0 : 1;
+    DecodeConfig config = options.config;
+    config.iter_cap = job.iter_cap;
+    config.llr_table = tbl == 0 ? hard_table : kSoftTable;
+
+    Frame frame;
+    make_frame(code, encoder, options.seed, options.frame + static_cast<long>(j), job.rber, job.sense, frame);
+    const DecodeResult result = qld::decode(code, config, qld::map_llr(config, frame.sense));
+    const int seq = sequence[job.queue]++ & 0xFF;
+
+    const uint64_t desc = static_cast<uint64_t>(job.queue) | static_cast<uint64_t>(job_id) << 4 |
+                          static_cast<uint64_t>(job.sense) << 21 | static_cast<uint64_t>(tbl) << 24 |
+                          static_cast<uint64_t>(job.iter_cap) << 27;
+    descs.line(hex_text(desc, 9));
+
+    // Sense planes, beat b of plane p holds block column b
+    const int first_sense = sense_beats;
+    for (int p = 0; p < frame.sense.num_planes; ++p) {
+      for (int b = 0; b < code.cols; ++b) {
+        Word256 beat{};
+        for (int i = 0; i < code.z; ++i) set_bits(beat, i, 1, frame.sense.planes[p][b * code.z + i]);
+        sense.line(hex_text(beat, 64));
+        ++sense_beats;
+      }
+    }
+
+    // Data beats of a corrected job, then the status beat
+    const int first_expect = expect_beats;
+    const uint64_t user_job = static_cast<uint64_t>(job_id) << 13 | static_cast<uint64_t>(job.queue) << 9;
+    if (result.result == qld::RES_CORRECTED) {
+      for (int c = 0; c < code.data_cols; ++c) {
+        Word256 beat{};
+        for (int i = 0; i < code.z; ++i) set_bits(beat, i, 1, result.hd[c * code.z + i]);
+        expect_user.line(hex_text(user_job | static_cast<uint64_t>(c), 8));
+        expect_data.line(hex_text(beat, 64));
+        ++expect_beats;
+      }
+    }
+    Word256 status{};
+    set_bits(status, 0, 16, static_cast<uint64_t>(job_id));
+    set_bits(status, 16, 4, static_cast<uint64_t>(job.queue));
+    set_bits(status, 20, 2, static_cast<uint64_t>(result.result));
+    set_bits(status, 22, 3, QLD_REASON_NONE);
+    set_bits(status, 25, 8, static_cast<uint64_t>(result.iterations));
+    set_bits(status, 33, 16, static_cast<uint64_t>(result.flips));
+    set_bits(status, 49, 16, static_cast<uint64_t>(result.syn_weight));
+    set_bits(status, 65, 8, static_cast<uint64_t>(seq));
+    expect_user.line(hex_text(user_job | 1ull << 8, 8));
+    expect_data.line(hex_text(status, 64));
+    ++expect_beats;
+
+    const uint64_t latency = job.queue == options.latency_queue ? 1 : 0;
+    jobs.line(hex_text(latency, 2) + hex_text(static_cast<uint64_t>(first_sense) << 48 |
+                                                          static_cast<uint64_t>(sense_beats - first_sense) << 32 |
+                                                          static_cast<uint64_t>(first_expect) << 16 |
+                                                          static_cast<uint64_t>(expect_beats - first_expect),
+                                                      16));
+
+    int channel_errors = 0;
+    for (int v = 0; v < code.n(); ++v) channel_errors += frame.sense.planes[0][v] != frame.codeword[v];
+    char text[160];
+    std::snprintf(text, sizeof text, "0x%03x  %5d  %-5s  %.4e  %6d  %-13s  %10d  %5d  %10d  %3d", job_id,
+                  job.queue, kSenseNames[job.sense], job.rber, channel_errors, result_name(result.result),
+                  result.iterations, result.flips, result.syn_weight, seq);
+    summary.line(text);
+  }
+
+  for (VectorFile* file : {&counts, &apb, &descs, &jobs, &sense, &expect_user, &expect_data, &summary}) file->close();
+  return 0;
+}
+
+// -----------------------------------------------------------------------------
 // fer
 // -----------------------------------------------------------------------------
 struct PointResult {
@@ -507,6 +724,7 @@ int main(int argc, char** argv) {
     if (options.command == "decode") return run_decode(options);
     if (options.command == "sense") return run_sense(options);
     if (options.command == "table") return run_table(options);
+    if (options.command == "vectors") return run_vectors(options);
     return run_fer(options);
   } catch (const UsageError& error) {
     std::fprintf(stderr, "qld_ref: %s\n%s", error.what(), usage().c_str());

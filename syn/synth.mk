@@ -18,7 +18,7 @@ syn_flow = MAKEFLAGS= TMPDIR=/tmp nice make -f $(FLOW_HOME)/Makefile \
            DESIGN_CONFIG=$(SYN_CONFIG) WORK_HOME=$(SYN_HOME) NUM_CORES=$(SYN_CORES) \
            QLD_BUILD=$(1) QLD_UNIT=$(or $(2),qld_top)
 
-.PHONY: synth synth-layout pnr gls syn-check $(PNR_RUNS)
+.PHONY: synth synth-layout pnr gls gls-top syn-check $(PNR_RUNS)
 
 syn-check:
 	@test -n "$(FLOW_HOME)" -a -f "$(FLOW_HOME)/Makefile" || \
@@ -128,23 +128,38 @@ pnr: syn-check $(SYN_HOME)/timing.tcl
 	exit $$status
 
 # -----------------------------------------------------------------------------
-# Gate-level reset from X
+# Gate-level reset from X and top-level test
 # -----------------------------------------------------------------------------
 # Icarus runs the layout-build netlist of make synth-layout on the ASAP7 cell
-# models and the fakeram models of syn/qld_fakeram.v.
+# models and the fakeram models of syn/qld_fakeram.v. make gls-top programs
+# the code over APB and runs the jobs of GLS_JOBS (sense:rber:iter_cap:queue),
+# and every beat is compared with the vectors that the model writes for them.
 IVERILOG      ?= iverilog
 VVP           ?= vvp
 GLS_NETLIST    = $(SYN_HOME)/results/asap7/qld/layout/1_2_yosys.v
 GLS_CELLS      = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v)
 GLS_QUEUES     = $(call build_word,layout,4)
+GLS_DIR        = $(SYN_HOME)/gls
+GLS_CODE      ?= l824_z16
+GLS_SEED      ?= 1
+GLS_LATENCY   ?= 1
+GLS_JOBS      ?= hard:0:4:0 hard:1.5e-2:8:0 hard:8e-2:3:1 soft2:4e-2:8:1
 
-gls: synth-layout
+gls-top: synth-layout $(MODEL_DIR)/qld_ref
 	@command -v $(IVERILOG) > /dev/null || { echo "error: $(IVERILOG) not found" >&2; exit 1; }
 	@test -n "$(GLS_CELLS)" || { echo "error: ASAP7 cell models not found under FLOW_HOME" >&2; exit 1; }
-	@mkdir -p $(SYN_HOME)/gls
+	@mkdir -p $(GLS_DIR)/vectors
+	$(MODEL_DIR)/qld_ref vectors --code $(GLS_CODE) --seed $(GLS_SEED) --latency $(GLS_LATENCY) \
+	  --max-rows $(call build_word,layout,5) --msg-w $(call build_word,layout,3) \
+	  $(addprefix --job ,$(GLS_JOBS)) --out $(GLS_DIR)/vectors
+	cat $(GLS_DIR)/vectors/jobs.txt
 	$(IVERILOG) -g2012 -s qld_gate_tb -P qld_gate_tb.NUM_QUEUES=$(GLS_QUEUES) \
-	  -o $(SYN_HOME)/gls/qld_gate.vvp rtl/qld_pkg.sv $(GLS_CELLS) syn/qld_fakeram.v \
-	  $(GLS_NETLIST) syn/qld_gate_tb.sv 2> $(SYN_HOME)/gls/compile.log || \
-	  { cat $(SYN_HOME)/gls/compile.log >&2; exit 1; }
-	set -o pipefail; $(VVP) -n $(SYN_HOME)/gls/qld_gate.vvp | tee $(SYN_HOME)/gls/run.log
-	grep -q '^PASS' $(SYN_HOME)/gls/run.log
+	  -o $(GLS_DIR)/qld_gate.vvp rtl/qld_pkg.sv $(GLS_CELLS) syn/qld_fakeram.v \
+	  $(GLS_NETLIST) syn/qld_gate_tb.sv 2> $(GLS_DIR)/compile.log || \
+	  { cat $(GLS_DIR)/compile.log >&2; exit 1; }
+	set -o pipefail; $(VVP) -n $(GLS_DIR)/qld_gate.vvp +vectors=$(GLS_DIR)/vectors | tee $(GLS_DIR)/top.log
+	grep -q '^PASS' $(GLS_DIR)/top.log
+
+gls: gls-top
+	set -o pipefail; $(VVP) -n $(GLS_DIR)/qld_gate.vvp | tee $(GLS_DIR)/run.log
+	grep -q '^PASS' $(GLS_DIR)/run.log
