@@ -516,6 +516,9 @@ int run_vectors(const Options& options) {
   writes.emplace_back(QLD_CODE_SLOTS(0), QLD_CODE_SLOTS_VALUE(table.slots(), table.hold));
   writes.emplace_back(QLD_CODE_ARITH(0), QLD_CODE_ARITH_VALUE(options.config.offset, options.config.limit));
   writes.emplace_back(QLD_CODE_CTRL(0), QLD_CODE_CTRL_ENABLE);
+  if (options.config.stall_passes != 0) {
+    writes.emplace_back(QLD_STALL_PASSES, static_cast<uint32_t>(options.config.stall_passes));
+  }
   std::array<bool, 16> used{};
   for (const VectorJob& job : options.jobs) used[job.queue] = true;
   for (int q = 0; q < 16; ++q) {

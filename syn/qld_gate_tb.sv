@@ -555,7 +555,10 @@ module qld_gate_tb
     logic [APB_DW-1:0] id;
     string             folder;
     bit                top_test;
+    int unsigned       idle_cycles;
 
+    idle_cycles = RUN_CYCLES;
+    void'($value$plusargs("idle_cycles=%d", idle_cycles));
     top_test = $value$plusargs("vectors=%s", folder);
     if (top_test) begin
       read_vectors(folder);
@@ -568,7 +571,7 @@ module qld_gate_tb
 
     #(PERIOD / 4) rst_n = 1'b1;
     checking = 1'b1;
-    repeat (RUN_CYCLES) @(posedge clk);
+    repeat (idle_cycles) @(posedge clk);
 
     // One register read after the idle run
     apb_read(16'h0000, id);
@@ -589,7 +592,7 @@ module qld_gate_tb
     if (top_test) begin
       $display("PASS: %0d jobs match the model, control outputs known from reset", job_count);
     end else begin
-      $display("PASS: control outputs known for %0d cycles after reset", RUN_CYCLES);
+      $display("PASS: control outputs known for %0d cycles after reset", idle_cycles);
     end
     $finish;
   end

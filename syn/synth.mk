@@ -143,13 +143,17 @@ GLS_DIR        = $(SYN_HOME)/gls
 GLS_CODE      ?= l824_z16
 GLS_SEED      ?= 1
 GLS_LATENCY   ?= 1
-GLS_JOBS      ?= hard:0:4:0 hard:1.5e-2:8:0 hard:8e-2:3:1 soft2:4e-2:8:1
+GLS_STALL     ?= 2
+GLS_IDLE      ?= 100
+GLS_JOBS      ?= hard:0:4:0 hard:1.5e-2:8:0 hard:8e-2:3:1 soft2:4e-2:8:1 hard:6e-2:12:0 \
+                 soft3:6e-2:10:1 soft1:3e-2:8:0
 
 gls-top: synth-layout $(MODEL_DIR)/qld_ref
 	@command -v $(IVERILOG) > /dev/null || { echo "error: $(IVERILOG) not found" >&2; exit 1; }
 	@test -n "$(GLS_CELLS)" || { echo "error: ASAP7 cell models not found under FLOW_HOME" >&2; exit 1; }
 	@mkdir -p $(GLS_DIR)/vectors
 	$(MODEL_DIR)/qld_ref vectors --code $(GLS_CODE) --seed $(GLS_SEED) --latency $(GLS_LATENCY) \
+	  --stall-passes $(GLS_STALL) \
 	  --max-rows $(call build_word,layout,5) --msg-w $(call build_word,layout,3) \
 	  $(addprefix --job ,$(GLS_JOBS)) --out $(GLS_DIR)/vectors
 	cat $(GLS_DIR)/vectors/jobs.txt
@@ -157,7 +161,8 @@ gls-top: synth-layout $(MODEL_DIR)/qld_ref
 	  -o $(GLS_DIR)/qld_gate.vvp rtl/qld_pkg.sv $(GLS_CELLS) syn/qld_fakeram.v \
 	  $(GLS_NETLIST) syn/qld_gate_tb.sv 2> $(GLS_DIR)/compile.log || \
 	  { cat $(GLS_DIR)/compile.log >&2; exit 1; }
-	set -o pipefail; $(VVP) -n $(GLS_DIR)/qld_gate.vvp +vectors=$(GLS_DIR)/vectors | tee $(GLS_DIR)/top.log
+	set -o pipefail; $(VVP) -n $(GLS_DIR)/qld_gate.vvp +vectors=$(GLS_DIR)/vectors \
+	  +idle_cycles=$(GLS_IDLE) | tee $(GLS_DIR)/top.log
 	grep -q '^PASS' $(GLS_DIR)/top.log
 
 gls: gls-top
