@@ -7,13 +7,13 @@
 module qld_gate_tb
   import qld_pkg::*;
 #(
-    parameter int unsigned NUM_QUEUES  = 4,
-    parameter int unsigned RUN_CYCLES  = 2000,
-    parameter int unsigned JOB_CYCLES  = 20000,
-    parameter int unsigned MAX_WRITES  = 2048,
-    parameter int unsigned MAX_JOBS    = 16,
-    parameter int unsigned MAX_SENSE   = 4096,
-    parameter int unsigned MAX_EXPECT  = 2048
+    parameter int unsigned NUM_QUEUES = 4,
+    parameter int unsigned RUN_CYCLES = 2000,
+    parameter int unsigned JOB_CYCLES = 20000,
+    parameter int unsigned MAX_WRITES = 2048,
+    parameter int unsigned MAX_JOBS   = 16,
+    parameter int unsigned MAX_SENSE  = 4096,
+    parameter int unsigned MAX_EXPECT = 2048
 );
 
   localparam time PERIOD = 10ns;
@@ -22,48 +22,49 @@ module qld_gate_tb
   localparam int unsigned DESC_WAIT_LIMIT = 64;
   localparam int unsigned DRAIN_CYCLES = 64;
   localparam int unsigned USER_W = $bits(out_user_t);
+  localparam int unsigned JOB_ENTRY_W = 72;
 
-  logic                                   clk = 1'b0;
-  logic                                   rst_n = 1'bx;
+  logic                                       clk = 1'b0;
+  logic                                       rst_n = 1'bx;
 
-  logic                                   psel = 1'b0;
-  logic                                   penable = 1'b0;
-  logic                                   pwrite = 1'b0;
-  logic        [              APB_AW-1:0] paddr = '0;
-  logic        [              APB_DW-1:0] pwdata = '0;
-  logic        [                     3:0] pstrb = 4'hF;
-  logic        [                     2:0] pprot = '0;
-  logic                                   pready;
-  logic        [              APB_DW-1:0] prdata;
-  logic                                   pslverr;
+  logic                                       psel = 1'b0;
+  logic                                       penable = 1'b0;
+  logic                                       pwrite = 1'b0;
+  logic            [              APB_AW-1:0] paddr = '0;
+  logic            [              APB_DW-1:0] pwdata = '0;
+  logic            [                     3:0] pstrb = 4'hF;
+  logic            [                     2:0] pprot = '0;
+  logic                                       pready;
+  logic            [              APB_DW-1:0] prdata;
+  logic                                       pslverr;
 
-  logic                                   desc_valid = 1'b0;
-  logic                                   desc_ready;
-  logic        [     $bits(desc_t) - 1:0] desc = '0;
-  logic        [          NUM_QUEUES-1:0] desc_full;
+  logic                                       desc_valid = 1'b0;
+  logic                                       desc_ready;
+  logic            [     $bits(desc_t) - 1:0] desc = '0;
+  logic            [          NUM_QUEUES-1:0] desc_full;
 
-  logic                                   sreq_valid;
-  logic                                   sreq_ready = 1'b1;
-  logic        [$bits(sense_req_t) - 1:0] sreq;
+  logic                                       sreq_valid;
+  logic                                       sreq_ready = 1'b1;
+  logic            [$bits(sense_req_t) - 1:0] sreq;
 
-  logic                                   s_tvalid = 1'b0;
-  logic                                   s_tready;
-  logic        [              AXIS_W-1:0] s_tdata = '0;
-  logic        [ $bits(sense_user_t)-1:0] s_tuser = '0;
-  logic                                   s_tlast = 1'b0;
+  logic                                       s_tvalid = 1'b0;
+  logic                                       s_tready;
+  logic            [              AXIS_W-1:0] s_tdata = '0;
+  logic            [ $bits(sense_user_t)-1:0] s_tuser = '0;
+  logic                                       s_tlast = 1'b0;
 
-  logic                                   m_tvalid;
-  logic                                   m_tready = 1'b1;
-  logic        [              AXIS_W-1:0] m_tdata;
-  logic        [ $bits(out_user_t) - 1:0] m_tuser;
-  logic                                   m_tlast;
+  logic                                       m_tvalid;
+  logic                                       m_tready = 1'b1;
+  logic            [              AXIS_W-1:0] m_tdata;
+  logic            [ $bits(out_user_t) - 1:0] m_tuser;
+  logic                                       m_tlast;
 
-  logic                                   irq;
+  logic                                       irq;
 
-  int unsigned                            errors = 0;
-  bit                                     checking = 1'b0;
-  bit                                     running = 1'b0;
-  longint unsigned                        cycle = 0;
+  int unsigned                                errors = 0;
+  bit                                         checking = 1'b0;
+  bit                                         running = 1'b0;
+  longint unsigned                            cycle = 0;
 
   always #(PERIOD / 2) clk = ~clk;
 
@@ -144,14 +145,13 @@ module qld_gate_tb
   // Written by qld_ref vectors from the C++ model. A job entry holds the
   // latency flag in bit 64, then the first sense beat, the sense beat count,
   // the first expected beat and the expected beat count, 16 bits each.
-
-  logic        [              31:0] counts        [3];
-  logic        [APB_AW+APB_DW-1:0] apb_writes    [MAX_WRITES];
-  logic        [ $bits(desc_t)-1:0] descs         [MAX_JOBS];
-  logic        [              71:0] jobs          [MAX_JOBS];
-  logic        [        AXIS_W-1:0] sense_beats   [MAX_SENSE];
-  logic        [        USER_W-1:0] expect_user   [MAX_EXPECT];
-  logic        [        AXIS_W-1:0] expect_data   [MAX_EXPECT];
+  logic [             31:0] counts     [         3];
+  logic [APB_AW+APB_DW-1:0] apb_writes [MAX_WRITES];
+  logic [$bits(desc_t)-1:0] descs      [  MAX_JOBS];
+  logic [  JOB_ENTRY_W-1:0] jobs       [  MAX_JOBS];
+  logic [       AXIS_W-1:0] sense_beats[ MAX_SENSE];
+  logic [       USER_W-1:0] expect_user[MAX_EXPECT];
+  logic [       AXIS_W-1:0] expect_data[MAX_EXPECT];
 
   // Icarus cannot select a member of an unpacked array of structs
   function automatic int unsigned sense_first(int j);
@@ -174,9 +174,9 @@ module qld_gate_tb
     return jobs[j][64];
   endfunction
 
-  int unsigned                      write_count = 0;
-  int unsigned                      job_count = 0;
-  int unsigned                      code_cols = 0;
+  int unsigned write_count = 0;
+  int unsigned job_count = 0;
+  int unsigned code_cols = 0;
 
   task automatic read_vectors(string folder);
     string names[7];
@@ -196,8 +196,9 @@ module qld_gate_tb
     write_count = counts[0];
     job_count   = counts[1];
     code_cols   = counts[2];
-    if ($isunknown({counts[0], counts[1], counts[2]}) || write_count > MAX_WRITES ||
-        job_count == 0 || job_count > MAX_JOBS) begin
+    if ($isunknown(
+            {counts[0], counts[1], counts[2]}
+        ) || write_count > MAX_WRITES || job_count == 0 || job_count > MAX_JOBS) begin
       $display("FAIL: vector counts unreadable or above the testbench limits");
       $fatal(1);
     end
@@ -205,17 +206,24 @@ module qld_gate_tb
     $readmemh({folder, "/apb.hex"}, apb_writes, 0, write_count - 1);
     $readmemh({folder, "/desc.hex"}, descs, 0, job_count - 1);
     $readmemh({folder, "/jobs.hex"}, jobs, 0, job_count - 1);
-    if (sense_first(job_count-1) + sense_count(job_count-1) > MAX_SENSE ||
-        expect_first(job_count-1) + expect_count(job_count-1) > MAX_EXPECT) begin
+    if (sense_first(
+            job_count - 1
+        ) + sense_count(
+            job_count - 1
+        ) > MAX_SENSE || expect_first(
+            job_count - 1
+        ) + expect_count(
+            job_count - 1
+        ) > MAX_EXPECT) begin
       $display("FAIL: vector beats above the testbench limits");
       $fatal(1);
     end
-    $readmemh({folder, "/sense.hex"}, sense_beats, 0,
-              sense_first(job_count-1) + sense_count(job_count-1) - 1);
-    $readmemh({folder, "/expect_user.hex"}, expect_user, 0,
-              expect_first(job_count-1) + expect_count(job_count-1) - 1);
-    $readmemh({folder, "/expect_data.hex"}, expect_data, 0,
-              expect_first(job_count-1) + expect_count(job_count-1) - 1);
+    $readmemh({folder, "/sense.hex"}, sense_beats, 0, sense_first(job_count - 1) + sense_count(
+                job_count - 1) - 1);
+    $readmemh({folder, "/expect_user.hex"}, expect_user, 0, expect_first(job_count - 1
+                ) + expect_count(job_count - 1) - 1);
+    $readmemh({folder, "/expect_data.hex"}, expect_data, 0, expect_first(job_count - 1
+                ) + expect_count(job_count - 1) - 1);
   endtask
 
   function automatic int find_job(logic [JOB_W-1:0] job);
@@ -232,9 +240,9 @@ module qld_gate_tb
   // ---------------------------------------------------------------------------
   // Sense requests
   // ---------------------------------------------------------------------------
-  bit          requested   [MAX_JOBS];
-  tag_t        request_tag [MAX_JOBS];
-  int unsigned request_order [MAX_JOBS];
+  bit          requested         [MAX_JOBS];
+  tag_t        request_tag       [MAX_JOBS];
+  int unsigned request_order     [MAX_JOBS];
   int unsigned request_count = 0;
 
   always @(negedge clk) begin
@@ -251,9 +259,12 @@ module qld_gate_tb
       end else begin
         entry = descs[j];
         if (request.cols !== COL_W'(code_cols) || request.planes_m1 !== PLANE_W'(entry.sense) ||
-            request.queue !== entry.queue || request.latency !== latency(j)) begin
-          $display("%0t ns: sense request %h for job %h, expected cols %0d, planes_m1 %0d, queue %0d",
-                   $time / 1ns, sreq, request.job, code_cols, entry.sense, entry.queue);
+            request.queue !== entry.queue || request.latency !== latency(
+                j
+            )) begin
+          $display(
+              "%0t ns: sense request %h for job %h, expected cols %0d, planes_m1 %0d, queue %0d",
+              $time / 1ns, sreq, request.job, code_cols, entry.sense, entry.queue);
           errors++;
         end
         requested[j] = 1'b1;
@@ -268,7 +279,7 @@ module qld_gate_tb
   // ---------------------------------------------------------------------------
   // Segments of 16 beats, and a plane's last beat ends a segment. A pending
   // latency-class load goes first at every segment boundary.
-  int unsigned sent        [MAX_JOBS];
+  int unsigned sent              [MAX_JOBS];
   int          load = -1;
   int unsigned segment_beats = 0;
   bit          sense_fire = 1'b0;
@@ -295,6 +306,7 @@ module qld_gate_tb
 
   always @(posedge clk) begin
     sense_user_t user;
+    desc_t       entry;
     int unsigned beat;
 
     if (running) begin
@@ -315,11 +327,12 @@ module qld_gate_tb
       end
 
       if (load >= 0) begin
-        beat            = sent[load] % code_cols;
-        user.job        = descs[load][19:4];
-        user.tag        = request_tag[load];
-        user.plane      = PLANE_W'(sent[load] / code_cols);
-        user.beat       = COL_W'(beat);
+        entry      = descs[load];
+        beat       = sent[load] % code_cols;
+        user.job   = entry.job;
+        user.tag   = request_tag[load];
+        user.plane = PLANE_W'(sent[load] / code_cols);
+        user.beat  = COL_W'(beat);
         s_tvalid <= 1'b1;
         s_tdata  <= sense_beats[sense_first(load)+sent[load]];
         s_tuser  <= user;
@@ -338,13 +351,13 @@ module qld_gate_tb
   // ---------------------------------------------------------------------------
   // Every beat is compared with the model's beat of its job. Packets of one
   // queue leave in submission order, and a segment holds one job.
-  int unsigned received    [MAX_JOBS];
-  int          segment_job = -1;
-  int unsigned segment_length = 0;
-  int unsigned output_beats = 0;
-  int unsigned jobs_done = 0;
-  bit          held = 1'b0;
-  logic [AXIS_W+USER_W:0] held_beat;
+  int unsigned                   received           [MAX_JOBS];
+  int                            segment_job = -1;
+  int unsigned                   segment_length = 0;
+  int unsigned                   output_beats = 0;
+  int unsigned                   jobs_done = 0;
+  bit                            held = 1'b0;
+  logic        [AXIS_W+USER_W:0] held_beat;
 
   always @(negedge clk) begin
     out_user_t user;
@@ -376,8 +389,8 @@ module qld_gate_tb
       end else begin
         entry = descs[j];
         if (segment_job >= 0 && segment_job != j) begin
-          $display("%0t ns: job %h inside a segment of job %h", $time / 1ns, user.job,
-                   descs[segment_job][19:4]);
+          other = descs[segment_job];
+          $display("%0t ns: job %h inside a segment of job %h", $time / 1ns, user.job, other.job);
           errors++;
         end
         if (received[j] == 0) begin
@@ -432,10 +445,10 @@ module qld_gate_tb
   // Job run
   // ---------------------------------------------------------------------------
   task automatic run_jobs();
-    desc_t       entry;
-    logic [APB_DW-1:0] value;
-    int unsigned wait_cycles;
-    longint unsigned start;
+    desc_t                        entry;
+    logic            [APB_DW-1:0] value;
+    int unsigned                  wait_cycles;
+    longint unsigned              start;
 
     for (int unsigned w = 0; w < write_count; w++) begin
       apb_write(apb_writes[w][APB_AW+APB_DW-1:APB_DW], apb_writes[w][APB_DW-1:0]);
@@ -552,10 +565,10 @@ module qld_gate_tb
   endtask
 
   initial begin
-    logic [APB_DW-1:0] id;
-    string             folder;
-    bit                top_test;
-    int unsigned       idle_cycles;
+    logic        [APB_DW-1:0] id;
+    string                    folder;
+    bit                       top_test;
+    int unsigned              idle_cycles;
 
     idle_cycles = RUN_CYCLES;
     void'($value$plusargs("idle_cycles=%d", idle_cycles));
