@@ -64,9 +64,12 @@ that are not built yet are listed too, because the requirements ask for them.
    13   qld_sched.sv holds about 750 lines of logic       The team splits a module past about 600 lines. Bank S and the
                                                           stall state are split out, and the admission and pass picks
                                                           remain in one file
-   14   The synthesized netlist has not run a top-level   The top-level tests run in the Verilator harness, which cannot
-        test                                              simulate the UDP flop models of the ASAP7 cells. make gls checks
-                                                          only the reset from X, in Icarus
+   14   The gate-level test covers decoding only, on the  make gls-top runs seven hard and soft jobs of one code in Icarus,
+        synthesis netlist of the layout build             with no cell delays. Queue abort, input errors, reset under
+                                                          traffic and the default build have no gate-level run, because
+                                                          Icarus runs about ten cycles a second on the 181,453 cells of the
+                                                          layout build. The routed unit netlists of make pnr are not
+                                                          simulated
    15   make pnr has not run to the end, and its unit     qld_cnu (about 48,000 cells) was stopped in detailed route, and
         layouts ran on the tree before the code-table     qld_intake, qld_perm and qld_seq had not finished. The
         change                                            code-table change on main did not yet build in every unit

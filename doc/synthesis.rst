@@ -210,22 +210,92 @@ unit is +5.0 ps (qld_ctxmem at BC).
 --------------
 
 make gls runs the qld_top netlist of make synth-layout in Icarus on the ASAP7
-cell models and the macro models of syn/qld_fakeram.v. A macro model returns X
-except in the cycle after a read. The testbench starts every flop and macro
-word at X, holds reset low for eight cycles with every input idle, and then
-checks at every cycle for 2,000 cycles that pready_o, pslverr_o,
-desc_ready_o, desc_full_o, sreq_valid_o, s_axis_tready_o, m_axis_tvalid_o and
-irq_o are known (and sreq_o, m_axis_tuser_o and m_axis_tlast_o while their
-valid is high). It then reads the ID register.
+cell models and the macro models of syn/qld_fakeram.v, once for a top-level
+test (make gls-top) and once for the reset from X. The cells run without
+delays, because Icarus ignores their specify blocks. A macro model returns X
+except in the cycle after a read. Both runs start every flop and macro word at
+X, hold reset low for eight cycles with every input idle, and from then on
+check at every cycle that pready_o, pslverr_o, desc_ready_o, desc_full_o,
+sreq_valid_o, s_axis_tready_o, m_axis_tvalid_o and irq_o are known (and
+sreq_o, m_axis_tuser_o and m_axis_tlast_o while their valid is high). The
+reset run then idles for 2,000 cycles and reads the ID register.
 
-make gls passed on the tree at commit 44b9f2e with this flow set-up and the
-FLOP_BITS parameter applied. Every checked output was known in all 2,000
-cycles, and the ID register read 0x514C_4401. A copy of the testbench that
-holds reset at X instead of low fails with 434 unknown values, so the check
-can fail.
+The top-level test idles for 100 cycles and reads the ID register. It then
+programs code l824_z16 into code slot 0 over APB, submits the seven jobs of
+Table 7, answers their sense requests and collects the output stream. Its
+vectors are written at every run by model/qld_ref vectors into
+$(OBJ)/syn/gls/vectors: the APB writes (LLR tables 0 and 1, the code table and
+code registers, STALL_PASSES of 2 and the queue configuration), the
+descriptors, the sense planes of every job and the output beats that the
+model gives for it. Queue 1 is latency class, so its jobs take the reserved
+context and both contexts decode. Job j, counting from 0, decodes frame j of
+seed 1, so qld_ref decode with the same options repeats it pass by pass.
 
-The top-level test on the netlist that the requirements also ask for is not
-run yet (doc/known_issues.rst).
+Table 7 gives the jobs and the results that the model expects.
+
+.. table:: Table 7. Jobs of make gls-top
+
+   =====  =====  =====  =======  ========  ====  =============  ==========  =====  ==========
+   Job    Queue  Sense  RBER     Errors    Cap   Result         Iterations  Flips  Syn_weight
+   =====  =====  =====  =======  ========  ====  =============  ==========  =====  ==========
+   0x1A7  0      HARD   0        0         4     CORRECTED      0           0      0
+   0x1A8  0      HARD   1.5e-2   4         8     CORRECTED      2           4      0
+   0x1A9  1      HARD   8e-2     20        3     UNCORRECTABLE  3           85     56
+   0x1AA  1      SOFT2  4e-2     14        8     CORRECTED      4           14     0
+   0x1AB  0      HARD   6e-2     20        12    STALLED        2           47     68
+   0x1AC  1      SOFT3  6e-2     22        10    STALLED        7           14     30
+   0x1AD  0      SOFT1  3e-2     5         8     CORRECTED      2           5      0
+   =====  =====  =====  =======  ========  ====  =============  ==========  =====  ==========
+
+The errors are hard-read bits that differ from the codeword. Every output
+beat is compared in its tag and in all 256 data bits with the model's beat of
+the same job, so a CORRECTED job is checked in its 16 data beats and every job
+in every field of its status record, the sequence number included. The
+testbench also checks that the packets of one queue leave in submission
+order, that no segment mixes two jobs or runs past 16 beats, that the status
+beat ends a segment, and that a held beat stays unchanged. m_axis_tready_i is
+low one cycle in five. Every sense request must name a submitted job with its
+queue, class, plane count and column count. The sense source sends segments
+of up to 16 beats and puts a pending latency-class load first at every
+segment boundary. After the last packet CTX_BUSY and ERR_STATUS must read 0,
+and every APB access must complete without PSLVERR. A job run that does not
+complete in 20,000 cycles fails.
+
+make gls passed on the tree at commit 17cae82, on the netlist of make
+synth-layout of the same RTL as the second run of Table 5 (181,453 cells).
+Table 8 gives its results. Icarus ran about eight to eleven cycles a second on
+the shared machine, and a synthesis from scratch adds about 7 minutes to the
+run time.
+
+.. table:: Table 8. Results of make gls
+
+   ==============================================  ======================================
+   Item                                            Value
+   ==============================================  ======================================
+   Jobs equal to the model in every beat           7 of 7, 71 output beats
+   Cycles from the first descriptor to the last    964
+   status beat
+   Unknown control outputs after reset             0 in both runs
+   ID register                                     0x514C_4401
+   Top-level test                                  3 min 16 s for 1,537 cycles
+   Reset run                                       About 3 min 45 s for 2,016 cycles
+   Compile and the flow's timing step              17 s and 31 s
+   Whole of make gls with the synthesis up to      7 min 50 s
+   date
+   ==============================================  ======================================
+
+To show that the comparison can fail, the top-level test of commit acc831b was
+run once on the same netlist with a copy of the vectors kept outside the
+repository, in which one data bit of beat 3 of job 0x1A8 and the flips field
+of the status record of job 0x1AB were changed. The run reported exactly those
+two beats and failed. A copy of the testbench that holds reset at X instead of low fails
+with 434 unknown values (commit 44b9f2e), so the known-value check can fail
+too.
+
+The same testbench and vectors were also run on the RTL in a Verilator build
+made for the purpose, with the same 964 cycles. Gate-level runs cover only the
+synthesis netlist of the layout build, with no delays, and no queue abort,
+input error or reset under traffic (doc/known_issues.rst).
 
 4. Limits of the Results
 ========================

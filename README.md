@@ -102,7 +102,8 @@ are the requirements' figures.
 | Full-size synthesis at 450 MHz, before placement | 2,036,893 cells, worst WC setup slack +511 ps, on an earlier tree | no negative slack | make synth (doc/synthesis.rst) |
 | RAM per context | 461,824 logical bits, 720,896 in macros, on an earlier tree | about 455 Kbit | make synth |
 | Layout build synthesis at 450 MHz, before placement | 181,453 cells, worst WC setup slack +469.7 ps | no negative slack | make synth-layout |
-| Gate-level reset from X, layout build netlist in Icarus | every control output known for 2,000 cycles, on an earlier tree | every control output known | make gls |
+| Gate-level top-level test, layout build netlist in Icarus | seven hard and soft jobs equal to the model in every output beat and status field, every control output known | one top-level test passes | make gls-top |
+| Gate-level reset from X, layout build netlist in Icarus | every control output known for 2,000 cycles | every control output known | make gls |
 | Unit layouts at the layout build | qld_vnu, qld_sched, qld_ctxmem, qld_out and qld_llrmap pass, worst slack +254.7 ps setup and +5.0 ps hold. qld_cnu reached global route, three units unfinished, on an earlier tree | every net routed, no router DRC violation, no negative slack at WC and BC | make pnr-UNIT (doc/synthesis.rst) |
 
 make pnr lays out the block unit by unit at the layout build (Z = 16, two
