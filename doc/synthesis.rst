@@ -27,7 +27,10 @@ Table 1 lists the targets.
    make pnr            Every unit alone at the layout build, synthesis to detailed
                        route, then make gls and a summary of all units
    make pnr-UNIT       One unit of make pnr (for example make pnr-cnu)
-   make gls            The netlist of make synth-layout in Icarus, reset from X
+   make gls            The netlist of make synth-layout in Icarus, reset from X, after
+                       make gls-top
+   make gls-top        Jobs on the netlist of make synth-layout in Icarus, every output
+                       beat compared with the vectors of the C++ model
    ==================  ==================================================================
 
 make pnr fails unless every unit has every net routed, no router DRC
