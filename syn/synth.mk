@@ -11,6 +11,7 @@ SYN_REPORT  = python3 syn/report.py --work $(SYN_HOME)
 PNR_UNITS  := qld_cnu qld_vnu qld_sched qld_intake qld_ctxmem qld_perm qld_seq qld_out \
               qld_llrmap
 PNR_RUNS   := $(patsubst qld_%,pnr-%,$(PNR_UNITS))
+SYN_UNIT_RUNS := $(patsubst qld_%,synth-%,$(PNR_UNITS))
 
 # The flow runs as a make of its own. MAKEFLAGS is cleared so that the options
 # of this make (jobs, variables) do not leak into it.
@@ -18,7 +19,7 @@ syn_flow = MAKEFLAGS= TMPDIR=/tmp nice make -f $(FLOW_HOME)/Makefile \
            DESIGN_CONFIG=$(SYN_CONFIG) WORK_HOME=$(SYN_HOME) NUM_CORES=$(SYN_CORES) \
            QLD_BUILD=$(1) QLD_UNIT=$(or $(2),qld_top)
 
-.PHONY: synth synth-layout pnr gls gls-top syn-check $(PNR_RUNS)
+.PHONY: synth synth-layout pnr gls gls-top syn-check $(PNR_RUNS) $(SYN_UNIT_RUNS)
 
 syn-check:
 	@test -n "$(FLOW_HOME)" -a -f "$(FLOW_HOME)/Makefile" || \
@@ -105,6 +106,14 @@ synth: syn-check $(SYN_HOME)/timing.tcl
 
 synth-layout: syn-check $(SYN_HOME)/timing.tcl
 	$(call syn_synth,layout)
+
+# One unit alone at the default build (for example make synth-vnu)
+$(SYN_UNIT_RUNS): synth-%: syn-check $(SYN_HOME)/timing.tcl
+	@mkdir -p $(SYN_HOME)/default-$*
+	$(call syn_flow,default,qld_$*) synth
+	$(call syn_flow,default,qld_$*) run RUN_SCRIPT=$(SYN_HOME)/timing.tcl QLD_STAGE=synth RUN_LOG_NAME_STEM=qld_timing_synth
+	set -o pipefail; $(SYN_REPORT) --build default --unit qld_$* --stage synth | \
+	  tee $(SYN_HOME)/default-$*/synth_report.txt
 
 # -----------------------------------------------------------------------------
 # Layout through route, unit by unit at the layout build
