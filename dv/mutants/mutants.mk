@@ -8,10 +8,11 @@ MUTANT_TABLE := dv/mutants/mutants.tsv
 MUTANT_UNITS ?= qld_cnu qld_cnu_stage qld_ctxmem qld_intake qld_llrmap qld_out qld_perm qld_queues \
                 qld_rotator qld_sched qld_sched_bank qld_sched_stall qld_seq qld_share qld_vnu
 
-# Rows of the listed units, all of them or with one status
-mutant_rows   = $(shell awk -F'\t' -v units="$(MUTANT_UNITS)" -v status="$(1)" \
+# Rows of the listed units, all of them or with one status, as ID or ID:TEST
+mutant_rows   = $(shell awk -F'\t' -v units="$(MUTANT_UNITS)" -v status="$(1)" -v with_test="$(2)" \
                   'BEGIN { n = split(units, list, " "); for (i = 1; i <= n; i++) keep["rtl/" list[i] ".sv"] = 1 } \
-                   !/^\#/ && $$1 != "id" && ($$2 in keep) && (status == "" || $$9 == status) { print $$1 }' \
+                   !/^\#/ && $$1 != "id" && ($$2 in keep) && (status == "" || $$9 == status) \
+                   { print $$1 (with_test == "" ? "" : ":" $$8) }' \
                   $(MUTANT_TABLE))
 
 MUTANT_IDS        := $(call mutant_rows,)
@@ -40,8 +41,16 @@ mutant_file                 = $(shell awk -F'\t' -v id="$(1)" '!/^\#/ && $$1 == 
 # Every row of the listed units against its test
 mutants: $(addprefix mutant-,$(MUTANT_IDS))
 
-# Killed rows against their tests and equivalent rows by their proofs
-mutants-ci: $(addprefix mutant-,$(MUTANT_KILLED)) $(addprefix mutant-prove-,$(MUTANT_EQUIVALENT))
+# Killed rows against their tests and equivalent rows by their proofs. Under
+# make -j the rows of the default build start first, then the proofs, because
+# they take longest.
+MUTANT_KILLED_LONG := $(foreach row,$(call mutant_rows,killed,test),$(if $(filter $(OBJ)/qld_sim,\
+                        $(call mutant_bin,$(lastword $(subst :, ,$(row))))),$(firstword $(subst :, ,$(row)))))
+MUTANT_CI          := $(addprefix mutant-,$(MUTANT_KILLED_LONG)) \
+                      $(addprefix mutant-prove-,$(MUTANT_EQUIVALENT)) \
+                      $(addprefix mutant-,$(filter-out $(MUTANT_KILLED_LONG),$(MUTANT_KILLED)))
+
+mutants-ci: $(MUTANT_CI)
 
 $(addprefix mutant-,$(MUTANT_ALL)): mutant-%:
 	bash dv/mutants/run.sh $*

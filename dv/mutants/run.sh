@@ -86,12 +86,13 @@ diff -u "$root/$file" "$work/$file" > "$work/mutation.diff"
 # -----------------------------------------------------------------------------
 # Build and test
 # -----------------------------------------------------------------------------
-# Every copy compiles nearly the same C++, so a compiler cache shared by the
-# copies cuts a build to about a third once one copy of that test has built
+# Every copy compiles nearly the same C++ as the main build. Paths under the
+# base folder are hashed relative to the build folder, so a copy hits the
+# cache that make test filled when OBJ is a folder of the tree.
 if command -v ccache > /dev/null; then
   export OBJCACHE=ccache
-  export CCACHE_DIR=${CCACHE_DIR:-$obj/mutants/.ccache}
-  export CCACHE_BASEDIR=$obj/mutants
+  export CCACHE_DIR=${CCACHE_DIR:-$obj/ccache}
+  export CCACHE_BASEDIR=${CCACHE_BASEDIR:-$root}
 fi
 
 binary=$(make -s --no-print-directory -C "$work" OBJ="$work/obj" mutant-print-bin MUTANT_TEST="$test")
@@ -110,6 +111,12 @@ code=$?
 if [[ $code == 124 || $code == 137 ]]; then
   finish timeout "no result within ${test_timeout}s, log $work/test.log"
 elif [[ $code != 0 ]]; then
+  # Only a failure of the test's own command is a kill. A make error before the
+  # command ran, or a command that could not be started, is not a result.
+  failure=$(grep -E "^make(\[[0-9]+\])?: \*\*\* \[[^]]*: $test\] " "$work/test.log" | tail -n 1)
+  if [[ -z $failure || $failure =~ Error\ 12[67]$ ]]; then
+    finish error "the test did not run, log $work/test.log"
+  fi
   if grep -q 'watchdog:' "$work/test.log"; then
     finish killed "cycle watchdog"
   fi
