@@ -74,12 +74,10 @@ that are not built yet are listed too, because the requirements ask for them.
    16   No CI test bounds the cycles of a fixed           Mutant m33 (bank B counts as live whenever it is valid) only
         workload, so a fault that only delays passes      delays passes, and it survives top-z64-random, unit-sched,
         passes every test                                 top-z64-abort and top-z64c3-latency-soft
-   17   The mutant rows do not run in CI, and row m29     make mutants-ci took 11.4 minutes with a warm compiler cache and
-        survives                                          far longer with a cold one, beside the ten minutes of make lint
-                                                          elab test, so .ci/run does not call it yet. The proof that m29
-                                                          is equivalent fails at the first step of the pass-total
-                                                          partition, and whether that state is reachable is not settled
-                                                          (doc/mutants.rst)
+   17   Mutant row m29 survives                           The proof that m29 is equivalent fails at the first step of the
+                                                          pass-total partition, and whether that state is reachable is not
+                                                          settled. The row stays out of make mutants-ci, which .ci/run
+                                                          calls, and make mutants fails on it (doc/mutants.rst)
    ===  ================================================  ==================================================================
 
 The best figures of the two attempts were 29.4% at 4:2:1:1 and 27.6% at

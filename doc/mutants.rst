@@ -176,8 +176,17 @@ make mutant-ID applies one row to a copy of the tree in OBJ/mutants/ID,
 builds the test's executable there with OBJ inside the copy, and then runs the
 test target. make mutants runs every row whose unit is listed in MUTANT_UNITS
 of dv/mutants/mutants.mk. MUTANT_RECORD=1 writes each result into the status
-column. Where ccache is installed (apt package ccache), the copies share one
-compiler cache.
+column.
+
+Where ccache is installed (apt package ccache), every copy compiles through
+it. CCACHE_DIR defaults to OBJ/ccache and CCACHE_BASEDIR to the top of the
+tree, so a copy under OBJ/mutants hits the objects of the main build when OBJ
+is a folder of the tree at the same depth (obj, as in CI). Verilator writes
+the declarations of the whole design into one header that every design
+object includes, and a mutant changes that header. Only the harness,
+testbench and Verilator runtime objects (10 of the 29 objects of the z64
+harness) therefore come from the cache, and every copy compiles the design
+objects again.
 
 Table 5 gives the results that a run records.
 
@@ -186,8 +195,8 @@ Table 5 gives the results that a run records.
    ==========  ============================================================
    Result      Meaning
    ==========  ============================================================
-   killed      The test failed, including a stop by its cycle watchdog or
-               by an assertion
+   killed      The test's own command failed, including a stop by its
+               cycle watchdog or by an assertion
    survived    The test passed with the mutant applied
    equivalent  The test passed, and eqy proved the mutant equivalent to the
                design (section 5)
@@ -198,6 +207,8 @@ Table 5 gives the results that a run records.
                table
    timeout     No result within MUTANT_TIMEOUT seconds of wall-clock time
                (600 by default). This is not a kill
+   error       The test failed before its own command ran, or its command
+               could not be started. This is not a kill
    ==========  ============================================================
 
 A survivor must get a new test that kills it, or be proved equivalent with

@@ -62,7 +62,7 @@ echo "mutant $id ($file, $build): $apply, proving with $config"
 code=$?
 grep -E "Successfully proved equivalence of|Failed to prove equivalence of|DONE" "$work/eqy.log" | sed 's/^EQY *[0-9:]* *//'
 if [[ $code != 0 ]] || ! grep -q "DONE (PASS" "$work/eqy.log"; then
-  echo "mutant $id: not proved equivalent, log $work/eqy.log"
+  echo "mutant $id: not proved equivalent, log $work/eqy.log (${SECONDS} s)"
   exit 1
 fi
 
@@ -104,11 +104,11 @@ for path in paths:
 print(f"{len(changed)} changed partitions, all proved by pdr: {' '.join(changed)}")
 CHECK
 if [[ $? != 0 ]]; then
-  echo "mutant $id: not proved equivalent"
+  echo "mutant $id: not proved equivalent (${SECONDS} s)"
   exit 1
 fi
 
-echo "mutant $id: equivalent"
+echo "mutant $id: equivalent (${SECONDS} s)"
 if [[ $record == 1 ]]; then
   (
     flock 9

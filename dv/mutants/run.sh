@@ -37,7 +37,7 @@ finish() {
   local status=$1
   local detail=$2
   echo "$status" > "$work/status"
-  echo "$log_prefix: $status${detail:+, $detail}"
+  echo "$log_prefix: $status${detail:+, $detail} (${SECONDS} s)"
   # A survivor keeps the equivalent or waived status it already has
   local recorded=$status
   if [[ $status == survived && ($listed == equivalent || $listed == waived) ]]; then

@@ -9,6 +9,7 @@ module qld_ram_sp
     parameter  int unsigned WORDS      = 64,
     parameter  int unsigned WIDTH      = 32,
     parameter  bit          HOLD_RDATA = 1'b1,
+    parameter  int unsigned FLOP_BITS  = 4096,
     localparam int unsigned ADDR_W     = clog2_min1(WORDS)
 ) (
     input  logic              clk_i,

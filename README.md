@@ -68,12 +68,16 @@ Every open item is listed in doc/known_issues.rst.
 
 ## Running
 
-The tools are Verilator 5, slang, Yosys with read_slang, g++ and GNU make. The
-CI test command is
+The tools are Verilator 5, slang, Yosys with read_slang, eqy, g++ and GNU
+make, with ccache to share compiled objects between the harness builds and
+the mutant copies. The CI test commands are
 
 ```
-make lint elab test
+make lint elab test JOBS=8
+make -k -j4 mutants-ci
 ```
+
+.ci/run sets both job counts from the number of cores.
 
 `make sim` builds the harness at the default parameters as obj/qld_sim, and
 `make model` builds model/qld_ref. Examples:
