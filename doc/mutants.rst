@@ -181,12 +181,13 @@ column.
 Where ccache is installed (apt package ccache), every copy compiles through
 it. CCACHE_DIR defaults to OBJ/ccache and CCACHE_BASEDIR to the top of the
 tree, so a copy under OBJ/mutants hits the objects of the main build when OBJ
-is a folder of the tree at the same depth (obj, as in CI). Verilator writes
-the declarations of the whole design into one header that every design
-object includes, and a mutant changes that header. Only the harness,
-testbench and Verilator runtime objects (10 of the 29 objects of the z64
-harness) therefore come from the cache, and every copy compiles the design
-objects again.
+is a folder of the tree at the same depth (obj, as in CI). Verilator splits
+the design into a few large objects that include one header of declarations.
+A mutant that changes only logic recompiles the objects that hold it (one or
+two of the 19 generated files of the default harness for m05 and m07). A
+mutant that changes the declarations, as m04 and m15 do, recompiles every
+design object, and only the harness and Verilator runtime objects come from
+the cache.
 
 Table 5 gives the results that a run records.
 
@@ -252,14 +253,36 @@ still survives is left out of mutants-ci until it is resolved, while make
 mutants keeps failing on it. MUTANT_UNITS can be given on the command line to
 run the share of some units alone.
 
-make mutants-ci -j3 took 11.4 minutes (684 seconds) at commit e4da1a7 on the
-shared machine of section 4.1, with the compiler cache that make mutants had
-filled. It covered the 19 killed rows and the six qld_out and qld_ctxmem
-proofs. The rows took 17 to 58 seconds each, except 326 seconds for the first
-row of the default build, and the proofs 69 to 239 seconds. Table 7 gives the
-time of each unit's share. Without a warm cache the first build of each
-executable costs far more (section 4.1), so CI should keep the ccache
-directory between runs. make mutants-ci is not yet called by .ci/run.
+.ci/run calls make -k mutants-ci after make lint elab test, so a row that is
+not killed, or a proof that fails, fails CI, and every other row still runs.
+make test runs first, so every test that a row names has passed on the
+unchanged tree before its mutant is run. The rows and proofs run in parallel, half as many at a time
+as there are cores, because every copy compiles with two jobs. The six
+top-regs rows build the default Z = 256 harness and take longest, so they
+start first, followed by the proofs. .ci/run installs ccache when it is
+missing and keeps the cache in obj/ccache, where make test fills it for the
+copies (section 3.1).
+
+One run of .ci/run on a fresh clone of commit c393d40, with an empty HOME,
+took 1,014 seconds of wall-clock time, of which make lint elab test took
+610 seconds and make mutants-ci 404 seconds. It ran on a shared 8-core
+machine whose load average stood between 3 and 10, with the command below.
+FLOW_HOME is passed because make elab reads the ASAP7 macro libraries from
+the flow.
+
+.. code-block:: sh
+
+   env -i HOME=/tmp/ci-home PATH="$PATH" FLOW_HOME="$FLOW_HOME" CI=true bash .ci/run
+
+The top-regs rows took 18 to 384 seconds each. Rows m05, m12 and m15
+recompiled part or all of the design objects of the Z = 256 harness with two
+jobs each, which took 115 to 374 seconds. The z64, z64c3 and unit rows took
+15 to 109 seconds and the proofs 38 to 97 seconds. Table 7 gives the time of
+each unit's share.
+
+At commit e4da1a7, make mutants-ci -j3 took 11.4 minutes (684 seconds) with
+the compiler cache that make mutants had filled. The proof times of Table 9
+come from that run.
 
 4. Results
 ==========
@@ -277,7 +300,13 @@ baseline of every test named in the table passed on the unchanged tree. After
 the survivors were resolved as sections 5.1 to 5.3 describe, 20 rows are
 killed, 6 are proved equivalent, 2 are waived and 2 survive. Row m28 was
 killed by a rerun of top-z64-bad-desc alone on the later harness (section
-5.2), so the CI times of Table 7 do not include it.
+5.2).
+
+The CI run of section 3.3 ran every killed row and every proof again at
+commit c393d40. Every killed row was killed by the check that Table 6 names,
+and every proof passed once the black box of the RAM wrapper in the proof
+environments took the FLOP_BITS parameter that the wrapper had gained after
+e4da1a7.
 
 Table 6 lists the rows, the result and the check that failed for each killed
 row. Rows m32 and m36 were drawn with top-z64-random, which does not read the
@@ -286,18 +315,18 @@ top-z64c3-latency-soft, which reads the counters, and were killed there. Their
 test column names that test, and draw.py now maps the counter sections of
 qld_share to it.
 
-.. table:: Table 6. Mutant results at commit e4da1a7
+.. table:: Table 6. Mutant results, lines at commit c393d40
 
    ===  =======================  ========  ===================  ======================  ==========  ==========================================
    ID   Line                     Kind      Operator             Test                    Result      Seen as
    ===  =======================  ========  ===================  ======================  ==========  ==========================================
    m02  qld_intake.sv:516        control   and-or               top-regs                killed      APB access without pready
-   m04  qld_sched.sv:519         control   eq-ne                top-z64-random          killed      Cycle watchdog
+   m04  qld_sched.sv:523         control   eq-ne                top-z64-random          killed      Cycle watchdog
    m05  qld_intake.sv:232        control   invert-condition     top-regs                killed      PSLVERR on a mapped register
    m07  qld_intake.sv:508        control   invert-condition     top-regs                killed      APB access without pready
-   m08  qld_sched.sv:876         control   drop-reset           top-z64-reset           killed      Assertion a_cap_flag
+   m08  qld_sched.sv:884         control   drop-reset           top-z64-reset           killed      Assertion a_cap_flag
    m10  qld_intake.sv:517        control   flip-constant        top-regs                killed      APB access without pready
-   m11  qld_sched.sv:364         control   and-or               top-z64-random          killed      Assertion a_pop_valid
+   m11  qld_sched.sv:366         control   and-or               top-z64-random          killed      Assertion a_pop_valid
    m12  qld_intake.sv:228        control   eq-ne                top-regs                killed      PSLVERR on a mapped register
    m13  qld_sched.sv:182         control   flip-constant        top-z64-random          killed      Status record against the model
    m14  qld_out.sv:129           control   flip-constant        top-z64-reset           equivalent
@@ -306,48 +335,49 @@ qld_share to it.
    m17  qld_intake.sv:551        datapath  drop-reset           top-z64-reset           killed      PSLVERR on a code table write after reset
    m18  qld_out.sv:97            datapath  and-or               top-z64-random          killed      Assertion a_begun_sending
    m20  qld_out.sv:358           datapath  drop-reset           top-z64-reset           equivalent
-   m21  qld_ctxmem.sv:326        datapath  flip-constant        top-z64-reset           equivalent
+   m21  qld_ctxmem.sv:331        datapath  flip-constant        top-z64-reset           equivalent
    m22  qld_out.sv:320           datapath  flip-constant        top-z64-reset           equivalent
    m23  qld_llrmap.sv:105        datapath  drop-reset           top-z64-reset           killed      Assertion a_buf_pointers
-   m25  qld_sched.sv:416         datapath  flip-constant        top-z64-random          waived
+   m25  qld_sched.sv:427         datapath  flip-constant        top-z64-random          waived
    m26  qld_out.sv:252           datapath  drop-reset           top-z64-reset           equivalent
-   m27  qld_vnu.sv:278           datapath  flip-constant        unit-vnu                killed      Flip count against the unit model
-   m28  qld_sched.sv:765         datapath  flip-constant        top-z64-bad-desc        killed
+   m27  qld_vnu.sv:314           datapath  flip-constant        unit-vnu                killed      Flip count against the unit model
+   m28  qld_sched.sv:769         datapath  flip-constant        top-z64-bad-desc        killed      ABORTED record with syndrome weight 65535
    m29  qld_cnu.sv:424           datapath  drop-reset           unit-cnu                survived
    m30  qld_seq.sv:338           datapath  flip-constant        top-z64-random          killed      Assertion a_take_b_written
    m31  qld_queues.sv:173        control   flip-constant        top-z64-random          killed      Assertion a_head_entry_valid
-   m32  qld_share.sv:613         control   invert-condition     top-z64c3-latency-soft  killed      PERF_CYCLES against the cycle count
+   m32  qld_share.sv:621         control   invert-condition     top-z64c3-latency-soft  killed      PERF_CYCLES against the cycle count
    m33  qld_sched_bank.sv:122    control   invert-condition     top-z64-random          survived
    m34  qld_llrmap.sv:252        control   invert-condition     top-z64-sense-faults    killed      Status record against the model
-   m35  qld_vnu.sv:246           datapath  drop-reset           unit-vnu                waived
-   m36  qld_share.sv:186         datapath  and-or               top-z64c3-latency-soft  killed      Issue counters disagree
+   m35  qld_vnu.sv:282           datapath  drop-reset           unit-vnu                waived
+   m36  qld_share.sv:192         datapath  and-or               top-z64c3-latency-soft  killed      Issue counters disagree
    ===  =======================  ========  ===================  ======================  ==========  ==========================================
 
 4.2 Units
 ---------
 
 Table 7 sums the rows by unit. Every unit's own tests pass, so every unit is
-in MUTANT_UNITS. The time is what its share of make mutants-ci took in the run
-of section 3.3, summed over its rows and proofs. The rows ran three at a time,
-so the sum exceeds the 684 seconds that the run took.
+in MUTANT_UNITS. The time is what its share of make mutants-ci took in the CI
+run of section 3.3 at commit c393d40, summed over its rows and proofs as
+run.sh and prove.sh print them. The rows ran four at a time, so the sum
+exceeds the 404 seconds that the mutant part took.
 
 .. table:: Table 7. Results and mutants-ci time by unit
 
    ===============  ====  ======  ==========  ======  ========  ============
    Unit             Rows  Killed  Equivalent  Waived  Survived  CI time (s)
    ===============  ====  ======  ==========  ======  ========  ============
-   qld_intake          7       7           0       0         0          630
-   qld_sched           6       5           0       1         0          143
-   qld_out             6       1           5       0         0          889
-   qld_ctxmem          1       0           1       0         0           69
-   qld_llrmap          2       2           0       0         0           54
-   qld_vnu             2       1           0       1         0           29
+   qld_intake          7       7           0       0         0          715
+   qld_sched           6       5           0       1         0          207
+   qld_out             6       1           5       0         0          457
+   qld_ctxmem          1       0           1       0         0           38
+   qld_llrmap          2       2           0       0         0           40
+   qld_vnu             2       1           0       1         0           21
    qld_cnu             1       0           0       0         1            0
-   qld_seq             1       1           0       0         0           24
-   qld_queues          1       1           0       0         0           17
-   qld_share           2       2           0       0         0           40
+   qld_seq             1       1           0       0         0           31
+   qld_queues          1       1           0       0         0           45
+   qld_share           2       2           0       0         0           31
    qld_sched_bank      1       0           0       0         1            0
-   Total              30      20           6       2         2         1895
+   Total              30      20           6       2         2         1585
    ===============  ====  ======  ==========  ======  ========  ============
 
 5. Survivors

@@ -107,6 +107,8 @@ are the requirements' figures.
 | RAM per context | 461,824 logical bits, 720,896 in macros, on an earlier tree | about 455 Kbit | make synth |
 | Layout build synthesis at 450 MHz, before placement | 181,453 cells, worst WC setup slack +469.7 ps | no negative slack | make synth-layout |
 | Gate-level reset from X, layout build netlist in Icarus | every control output known for 2,000 cycles, on an earlier tree | every control output known | make gls |
+| Mutants, 30 one-line RTL faults | 20 killed, 6 proved equivalent, 2 waived, 2 surviving (m29, m33) | every row killed or proved equivalent, at most two waived | make mutants-ci, make mutants (doc/mutants.rst) |
+| CI run on a fresh clone | 1,014 s in all, of which make mutants-ci took 404 s | about 30 minutes | bash .ci/run (doc/mutants.rst, section 3.3) |
 | Unit layouts at the layout build | qld_vnu, qld_sched, qld_ctxmem, qld_out and qld_llrmap pass, worst slack +254.7 ps setup and +5.0 ps hold. qld_cnu reached global route, three units unfinished, on an earlier tree | every net routed, no router DRC violation, no negative slack at WC and BC | make pnr-UNIT (doc/synthesis.rst) |
 
 make pnr lays out the block unit by unit at the layout build (Z = 16, two
