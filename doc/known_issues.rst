@@ -64,16 +64,26 @@ that are not built yet are listed too, because the requirements ask for them.
    13   qld_sched.sv holds about 750 lines of logic       The team splits a module past about 600 lines. Bank S and the
                                                           stall state are split out, and the admission and pass picks
                                                           remain in one file
-   14   The synthesized netlist has not run a top-level   The top-level tests run in the Verilator harness, which cannot
-        test                                              simulate the UDP flop models of the ASAP7 cells. make gls checks
-                                                          only the reset from X, in Icarus
+   14   The gate-level test covers decoding only, on the  make gls-top runs seven hard and soft jobs of one code in Icarus,
+        synthesis netlist of the layout build             with no cell delays. Queue abort, input errors, reset under
+                                                          traffic and the default build have no gate-level run, because
+                                                          Icarus runs about ten cycles a second on the 181,453 cells of the
+                                                          layout build. The routed unit netlists of make pnr are not
+                                                          simulated
    15   make pnr has not run to the end, and its unit     qld_cnu (about 48,000 cells) was stopped in detailed route, and
         layouts ran on the tree before the code-table     qld_intake, qld_perm and qld_seq had not finished. The
         change                                            code-table change on main did not yet build in every unit
                                                           (doc/synthesis.rst, section 3.3)
-   16   No CI test bounds the cycles of a fixed           Mutant m33 (bank B counts as live whenever it is valid) only
-        workload, so a fault that only delays passes      delays passes, and it survives top-z64-random, unit-sched,
-        passes every test                                 top-z64-abort and top-z64c3-latency-soft
+   16   A paused latency load costs 34 idle cycles,       top-chase-pause-short reads 93.2% issue over twelve pauses of 500
+        against at most 32 in the interface               cycles, which is 34 idle cycles a pause, 32 of them the bubbles
+        specification (section 8.3)                       of the abandoned chase. The 90% target is met. Nothing is staged
+                                                          while the load waits, so the bulk context that is not in B runs
+                                                          during the pause only if S still holds it or its restore starts
+                                                          before the void result of the abandoned pass returns, 12 cycles
+                                                          after the abandonment. Otherwise the bulk context in B runs
+                                                          alone at 144 of every 157 cycles until the load resumes, as
+                                                          mutant m33 shows (found by reasoning, not seen on the unchanged
+                                                          design)
    17   Mutant row m29 survives                           The proof that m29 is equivalent fails at the first step of the
                                                           pass-total partition, and whether that state is reachable is not
                                                           settled. The row stays out of make mutants-ci, which .ci/run

@@ -8,12 +8,15 @@ MUTANT_TABLE := dv/mutants/mutants.tsv
 MUTANT_UNITS ?= qld_cnu qld_cnu_stage qld_ctxmem qld_intake qld_llrmap qld_out qld_perm qld_queues \
                 qld_rotator qld_sched qld_sched_bank qld_sched_stall qld_seq qld_share qld_vnu
 
-# Rows of the listed units, all of them or with one status, as ID or ID:TEST
-mutant_rows   = $(shell awk -F'\t' -v units="$(MUTANT_UNITS)" -v status="$(1)" -v with_test="$(2)" \
+# Rows of the listed units, all of them or with one status, as ID or as
+# ID:VALUE with the value of one more column
+mutant_rows   = $(shell awk -F'\t' -v units="$(MUTANT_UNITS)" -v status="$(1)" -v column="$(2)" \
                   'BEGIN { n = split(units, list, " "); for (i = 1; i <= n; i++) keep["rtl/" list[i] ".sv"] = 1 } \
                    !/^\#/ && $$1 != "id" && ($$2 in keep) && (status == "" || $$9 == status) \
-                   { print $$1 (with_test == "" ? "" : ":" $$8) }' \
+                   { print $$1 (column == "" ? "" : ":" $$column) }' \
                   $(MUTANT_TABLE))
+mutant_pick   = $(foreach row,$(1),$(if $(filter $(2),$(call $(3),$(lastword $(subst :, ,$(row))))),\
+                  $(firstword $(subst :, ,$(row)))))
 
 MUTANT_IDS        := $(call mutant_rows,)
 MUTANT_KILLED     := $(call mutant_rows,killed)
@@ -42,12 +45,14 @@ mutant_file                 = $(shell awk -F'\t' -v id="$(1)" '!/^\#/ && $$1 == 
 mutants: $(addprefix mutant-,$(MUTANT_IDS))
 
 # Killed rows against their tests and equivalent rows by their proofs. Under
-# make -j the rows of the default build start first, then the proofs, because
-# they take longest.
-MUTANT_KILLED_LONG := $(foreach row,$(call mutant_rows,killed,test),$(if $(filter $(OBJ)/qld_sim,\
-                        $(call mutant_bin,$(lastword $(subst :, ,$(row))))),$(firstword $(subst :, ,$(row)))))
-MUTANT_CI          := $(addprefix mutant-,$(MUTANT_KILLED_LONG)) \
-                      $(addprefix mutant-prove-,$(MUTANT_EQUIVALENT)) \
+# make -j the longest start first: the qld_cnu proofs, which have many
+# partitions, then the rows of the default build, then the other proofs.
+mutant_same         = $(1)
+MUTANT_PROVE_LONG  := $(call mutant_pick,$(call mutant_rows,equivalent,2),rtl/qld_cnu.sv,mutant_same)
+MUTANT_KILLED_LONG := $(call mutant_pick,$(call mutant_rows,killed,8),$(OBJ)/qld_sim,mutant_bin)
+MUTANT_CI          := $(addprefix mutant-prove-,$(MUTANT_PROVE_LONG)) \
+                      $(addprefix mutant-,$(MUTANT_KILLED_LONG)) \
+                      $(addprefix mutant-prove-,$(filter-out $(MUTANT_PROVE_LONG),$(MUTANT_EQUIVALENT))) \
                       $(addprefix mutant-,$(filter-out $(MUTANT_KILLED_LONG),$(MUTANT_KILLED)))
 
 mutants-ci: $(MUTANT_CI)
