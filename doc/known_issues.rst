@@ -84,10 +84,11 @@ that are not built yet are listed too, because the requirements ask for them.
                                                           alone at 144 of every 157 cycles until the load resumes, as
                                                           mutant m33 shows (found by reasoning, not seen on the unchanged
                                                           design)
-   17   Mutant row m29 survives                           The proof that m29 is equivalent fails at the first step of the
-                                                          pass-total partition, and whether that state is reachable is not
-                                                          settled. The row stays out of make mutants-ci, which .ci/run
-                                                          calls, and make mutants fails on it (doc/mutants.rst)
+   17   CI can exceed half an hour on a machine with      .ci/run took 1,098 s on 8 cores, 529 s of it in make mutants-ci.
+        few cores                                         mutants-ci runs half as many rows at a time as there are cores,
+                                                          and its rows and proofs took 2,054 s in all, so two cores run
+                                                          them one at a time for about 35 minutes after make lint elab
+                                                          test (estimated from that run, not measured)
    ===  ================================================  ==================================================================
 
 The best figures of the two attempts were 29.4% at 4:2:1:1 and 27.6% at

@@ -257,16 +257,16 @@ run the share of some units alone.
 not killed, or a proof that fails, fails CI, and every other row still runs.
 make test runs first, so every test that a row names has passed on the
 unchanged tree before its mutant is run. The rows and proofs run in parallel, half as many at a time
-as there are cores, because every copy compiles with two jobs. The six
-top-regs rows build the default Z = 256 harness and take longest, so they
-start first, followed by the proofs. .ci/run installs ccache when it is
+as there are cores, because every copy compiles with two jobs. The longest
+start first: the qld_cnu proof of m29, the six top-regs rows, which build the
+default Z = 256 harness, and then the other proofs. .ci/run installs ccache when it is
 missing and keeps the cache in obj/ccache, where make test fills it for the
 copies (section 3.1).
 
-One run of .ci/run on a fresh clone of commit c393d40, with an empty HOME,
-took 1,014 seconds of wall-clock time, of which make lint elab test took
-610 seconds and make mutants-ci 404 seconds. It ran on a shared 8-core
-machine whose load average stood between 3 and 10, with the command below.
+One run of .ci/run on a fresh clone of commit 380b7d3, with an empty HOME,
+took 1,098 seconds of wall-clock time, of which make lint elab test took
+569 seconds and make mutants-ci 529 seconds. It ran on a shared 8-core
+machine whose load average stood between 6 and 13, with the command below.
 FLOW_HOME is passed because make elab reads the ASAP7 macro libraries from
 the flow.
 
@@ -274,11 +274,11 @@ the flow.
 
    env -i HOME=/tmp/ci-home PATH="$PATH" FLOW_HOME="$FLOW_HOME" CI=true bash .ci/run
 
-The top-regs rows took 18 to 384 seconds each. Rows m05, m12 and m15
-recompiled part or all of the design objects of the Z = 256 harness with two
-jobs each, which took 115 to 374 seconds. The z64, z64c3 and unit rows took
-15 to 109 seconds and the proofs 38 to 97 seconds. Table 7 gives the time of
-each unit's share.
+The proof of m29 took 451 seconds and the top-regs rows 26 to 352 seconds
+each. Rows m05, m12 and m15 recompiled part or all of the design objects of
+the Z = 256 harness with two jobs each. The z64, z64c3 and unit rows took 15
+to 85 seconds and the other proofs 32 to 90 seconds. Table 7 gives the time
+of each unit's share.
 
 At commit e4da1a7, make mutants-ci -j3 took 11.4 minutes (684 seconds) with
 the compiler cache that make mutants had filled. The proof times of Table 9
@@ -303,10 +303,14 @@ killed by a rerun of top-z64-bad-desc alone on the later harness (section
 5.2).
 
 The CI run of section 3.3 ran every killed row and every proof again at
-commit c393d40. Every killed row was killed by the check that Table 6 names,
+commit 380b7d3. Every killed row was killed by the check that Table 6 names,
 and every proof passed once the black box of the RAM wrapper in the proof
 environments took the FLOP_BITS parameter that the wrapper had gained after
-e4da1a7.
+e4da1a7. The qld_out and qld_ctxmem environments were then checked at the
+same commit against faults that change behaviour. make mutant-prove-m18 and a
+save_rd_q that ignores the write conflict, applied through a row added to a
+scratch copy of the table, both failed, because pdr found their changed
+partitions not equivalent.
 
 Table 6 lists the rows, the result and the check that failed for each killed
 row. Rows m32 and m36 were drawn with top-z64-random, which does not read the
@@ -315,7 +319,7 @@ top-z64c3-latency-soft, which reads the counters, and were killed there. Their
 test column names that test, and draw.py now maps the counter sections of
 qld_share to it.
 
-.. table:: Table 6. Mutant results, lines at commit c393d40
+.. table:: Table 6. Mutant results, lines at commit 380b7d3
 
    ===  =======================  ========  ===================  ======================  ==========  ==========================================
    ID   Line                     Kind      Operator             Test                    Result      Seen as
@@ -357,27 +361,27 @@ qld_share to it.
 
 Table 7 sums the rows by unit. Every unit's own tests pass, so every unit is
 in MUTANT_UNITS. The time is what its share of make mutants-ci took in the CI
-run of section 3.3 at commit c393d40, summed over its rows and proofs as
+run of section 3.3 at commit 380b7d3, summed over its rows and proofs as
 run.sh and prove.sh print them. The rows ran four at a time, so the sum
-exceeds the 404 seconds that the mutant part took.
+exceeds the 529 seconds that the mutant part took.
 
 .. table:: Table 7. Results and mutants-ci time by unit
 
    ===============  ====  ======  ==========  ======  ========  ============
    Unit             Rows  Killed  Equivalent  Waived  Survived  CI time (s)
    ===============  ====  ======  ==========  ======  ========  ============
-   qld_intake          7       7           0       0         0         @T@
-   qld_sched           6       5           0       1         0         @T@
-   qld_out             6       1           5       0         0         @T@
-   qld_ctxmem          1       0           1       0         0         @T@
-   qld_llrmap          2       2           0       0         0         @T@
-   qld_vnu             2       1           0       1         0         @T@
-   qld_cnu             1       0           1       0         0         @T@
-   qld_seq             1       1           0       0         0         @T@
-   qld_queues          1       1           0       0         0         @T@
-   qld_share           2       2           0       0         0         @T@
-   qld_sched_bank      1       1           0       0         0         @T@
-   Total              30      21           7       2         0         @T@
+   qld_intake          7       7           0       0         0           776
+   qld_sched           6       5           0       1         0           178
+   qld_out             6       1           5       0         0           412
+   qld_ctxmem          1       0           1       0         0            32
+   qld_llrmap          2       2           0       0         0            45
+   qld_vnu             2       1           0       1         0            17
+   qld_cnu             1       0           1       0         0           451
+   qld_seq             1       1           0       0         0            26
+   qld_queues          1       1           0       0         0            48
+   qld_share           2       2           0       0         0            40
+   qld_sched_bank      1       1           0       0         0            29
+   Total              30      21           7       2         0          2054
    ===============  ====  ======  ==========  ======  ========  ============
 
 5. Survivors

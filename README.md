@@ -108,8 +108,8 @@ are the requirements' figures.
 | Layout build synthesis at 450 MHz, before placement | 181,453 cells, worst WC setup slack +469.7 ps | no negative slack | make synth-layout |
 | Gate-level top-level test, layout build netlist in Icarus | seven hard and soft jobs equal to the model in every output beat and status field, every control output known | one top-level test passes | make gls-top |
 | Gate-level reset from X, layout build netlist in Icarus | every control output known for 2,000 cycles | every control output known | make gls |
-| Mutants, 30 one-line RTL faults | @MUTRESULT@ | every row killed or proved equivalent, at most two waived | make mutants-ci, make mutants (doc/mutants.rst) |
-| CI run on a fresh clone | @CIRESULT@ | about 30 minutes | bash .ci/run (doc/mutants.rst, section 3.3) |
+| Mutants, 30 one-line RTL faults | 21 killed, 7 proved equivalent, 2 waived, none surviving | every row killed or proved equivalent, at most two waived | make mutants-ci, run by bash .ci/run (waivers in doc/mutants.rst) |
+| CI run on a fresh clone | 1,098 s in all, of which make mutants-ci took 529 s | about half an hour | bash .ci/run (doc/mutants.rst, section 3.3) |
 | Unit layouts at the layout build | qld_vnu, qld_sched, qld_ctxmem, qld_out and qld_llrmap pass, worst slack +254.7 ps setup and +5.0 ps hold. qld_cnu reached global route, three units unfinished, on an earlier tree | every net routed, no router DRC violation, no negative slack at WC and BC | make pnr-UNIT (doc/synthesis.rst) |
 
 make pnr lays out the block unit by unit at the layout build (Z = 16, two
