@@ -256,12 +256,12 @@ run the share of some units alone.
 .ci/run calls make -k mutants-ci after make lint elab test, so a row that is
 not killed, or a proof that fails, fails CI, and every other row still runs.
 make test runs first, so every test that a row names has passed on the
-unchanged tree before its mutant is run. The rows and proofs run in parallel, half as many at a time
-as there are cores, because every copy compiles with two jobs. The longest
-start first: the qld_cnu proof of m29, the six top-regs rows, which build the
-default Z = 256 harness, and then the other proofs. .ci/run installs ccache when it is
-missing and keeps the cache in obj/ccache, where make test fills it for the
-copies (section 3.1).
+unchanged tree before its mutant is run. The rows and proofs run in parallel,
+half as many at a time as there are cores, because every copy compiles with
+two jobs. The longest start first: the qld_cnu proof of m29, the six top-regs
+rows, which build the default Z = 256 harness, and then the other proofs.
+.ci/run installs ccache when it is missing and keeps the cache in obj/ccache,
+where make test fills it for the copies (section 3.1).
 
 One run of .ci/run on a fresh clone of commit 380b7d3, with an empty HOME,
 took 1,098 seconds of wall-clock time, of which make lint elab test took
@@ -370,18 +370,18 @@ exceeds the 529 seconds that the mutant part took.
    ===============  ====  ======  ==========  ======  ========  ============
    Unit             Rows  Killed  Equivalent  Waived  Survived  CI time (s)
    ===============  ====  ======  ==========  ======  ========  ============
-   qld_intake          7       7           0       0         0           776
-   qld_sched           6       5           0       1         0           178
-   qld_out             6       1           5       0         0           412
-   qld_ctxmem          1       0           1       0         0            32
-   qld_llrmap          2       2           0       0         0            45
-   qld_vnu             2       1           0       1         0            17
-   qld_cnu             1       0           1       0         0           451
-   qld_seq             1       1           0       0         0            26
-   qld_queues          1       1           0       0         0            48
-   qld_share           2       2           0       0         0            40
-   qld_sched_bank      1       1           0       0         0            29
-   Total              30      21           7       2         0          2054
+   qld_intake          7       7           0       0         0          776
+   qld_sched           6       5           0       1         0          178
+   qld_out             6       1           5       0         0          412
+   qld_ctxmem          1       0           1       0         0           32
+   qld_llrmap          2       2           0       0         0           45
+   qld_vnu             2       1           0       1         0           17
+   qld_cnu             1       0           1       0         0          451
+   qld_seq             1       1           0       0         0           26
+   qld_queues          1       1           0       0         0           48
+   qld_share           2       2           0       0         0           40
+   qld_sched_bank      1       1           0       0         0           29
+   Total              30      21           7       2         0         2054
    ===============  ====  ======  ==========  ======  ========  ============
 
 5. Survivors
