@@ -468,7 +468,7 @@ of m29 not equivalent.
 
 No row survives. Rows m28 and m33 are killed by tests written after the first
 run, and row m29 is proved equivalent. The rows of m29 and m33 in Tables 6
-and 6 give the results of this section, which were run on the RTL of commit
+and 7 give the results of this section, which were run on the RTL of commit
 4da5fa0 on the shared machine of section 4.1, at a load average between 14
 and 33. Both rows then ran again in the CI run of section 3.3, and Table 7
 gives the times of that run.
