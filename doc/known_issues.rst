@@ -48,14 +48,15 @@ that are not built yet are listed too, because the requirements ask for them.
                                                           circulant limits
    9    An APB read of the table of an enabled code slot  The sequencer grants table access only between slot fetches
         can wait up to one pass (about 297 cycles)
-   10   make synth has not completed on the design with   A full-size run on the merged tree stopped after 36 minutes at
-        any-row lanes, holds, soft loads and abort        the flow's memory check, because the stage array of the qld_vnu
-                                                          hold line was taken for a 25,600-bit memory and the reciprocal
-                                                          table of qld_share for a 4,352-bit ROM. Both are changed, but the
-                                                          run has not been repeated. The last complete figures
-                                                          (doc/synthesis.rst) predate today's RTL, so the any-row
-                                                          multiplexers of qld_cnu, the qld_vnu hold line (about 39,700 flops
-                                                          at Z = 256) and the split channel RAM are not timed or counted
+   10   make synth has not completed on the present       The run on the present RTL passed the flow's memory check, but ABC
+        RTL                                               maps the whole block as one network and ran for more than two
+                                                          hours on one core without finishing. Every unit but qld_cnu
+                                                          meets 450 MHz alone at full size (make synth-UNIT,
+                                                          doc/synthesis.rst section 3.5). The any-row selects of qld_cnu,
+                                                          the paths between units and the RAM bits per context of the
+                                                          present RTL are therefore not timed or counted at full size. A
+                                                          hierarchical synthesis, which maps each module on its own, has
+                                                          not been tried
    11   make elab runs at the layout and z64 builds in    Yosys takes about nine minutes on qld_cnu alone at Z = 256, so the
         CI                                                default build is checked by make elab-default outside CI
    12   Coverage and formal targets are not built         Every unit now runs at the top level, so make coverage (90% of

@@ -22,6 +22,8 @@ Table 1 lists the targets.
    ==================  ==================================================================
    make synth          qld_top at the default build, synthesis and timing before
                        placement
+   make synth-UNIT     One unit alone at the default build (for example make
+                       synth-vnu), synthesis and timing before placement
    make synth-layout   qld_top at the layout build (Z = 16, two contexts, MAX_ROWS = 8)
                        with FLOP_BITS = 1,024, synthesis and timing before placement
    make pnr            Every unit alone at the layout build, synthesis to detailed
@@ -141,7 +143,16 @@ flow's memory check, because Yosys took the per-stage data of the qld_vnu
 hold line (five stages of 5,120, 2,560 and 256 bits) and the constant
 reciprocal table of qld_share (256 x 17 bits) for memories over the 4,096-bit
 limit. Each hold stage is now a register of its own, and the table is looked
-up in two halves of 2,176 bits, but make synth has not been run again.
+up in two halves of 2,176 bits.
+
+make synth was then run on the tree at commit 4da5fa0, whose RTL is the
+present RTL. It passed the memory check and reached technology mapping after
+38 minutes, with 7.9 GB in use. ABC then maps the whole block as one
+network (a 390 MB netlist file), and that step alone had run for more than
+two hours, using one core, when the results below were written. No figure of
+Table 3 or Table 4 comes from that run. Section 3.5 gives every unit but
+qld_cnu synthesized alone at full size.
+
 The save chunks grew with the 8-bit edge position (85 chunks at the default
 build, 87,040 logical bits), and the channel RAM is now split into an even and
 an odd bank. Table 4 does not reflect either change.
@@ -299,6 +310,39 @@ The same testbench and vectors were also run on the RTL in a Verilator build
 made for the purpose, with the same 964 cycles. Gate-level runs cover only the
 synthesis netlist of the layout build, with no delays, and no queue abort,
 input error or reset under traffic (doc/known_issues.rst).
+
+3.5 Units at Full Size
+----------------------
+
+Every unit but qld_cnu was also synthesized and timed alone at the default
+build by make synth-UNIT, on the tree at commit 3259e93, whose RTL equals that
+of 4da5fa0. Table 9 gives the results. Each unit meets 450 MHz at WC before
+placement. The worst path of every unit starts at an input port, whose SDC
+budget takes 30% of the period. Among the endpoints that the timing reports
+list (up to 2,000 a unit), the worst path that starts at a register has
++724.3 ps of slack (in qld_sched). Each run used one thread on the shared
+machine.
+
+.. table:: Table 9. Units alone at the default build (make synth-UNIT)
+
+   ==========  =======  ======  ==================  ========  ======================================  ==========
+   Unit        Cells    Flops   Macros              WC setup  Worst path                              Run time
+   ==========  =======  ======  ==================  ========  ======================================  ==========
+   qld_vnu     377,954  56,756  none                +584.2    c2v_meta_i to the hold line             11 min
+   qld_perm    175,406  23,184  none                +1222.3   inv_meta_i to an inverse rotator stage  4 min
+   qld_sched    50,318   5,647  none                +275.9    sched_cfg_i to a qld_share level        3 min
+   qld_intake   39,054   7,388  none                +598.6    desc_i to desc_ready_o                  1 min
+   qld_ctxmem   36,673     310  80 fakeram7_128x64  +145.9    save_wr_valid_i to a save RAM address   49 s
+                                1 fakeram7_256x256
+   qld_llrmap   12,272   2,279  none                +770.9    load_timeout_i to the idle counter      22 s
+   qld_seq       8,986   1,180  50 fakeram7_64x28   +276.2    pass_start_i to a code-table address    19 s
+   qld_out       6,395   1,166  none                +1092.9   ctx_info_i to the eligible vector       15 s
+   ==========  =======  ======  ==================  ========  ======================================  ==========
+
+qld_cnu was not run alone. It holds the working banks of 20 rows x 256
+columns with their any-row selects, and at the layout build it is already
+47,344 cells, so at full size it is the bulk of the block and would take most
+of the time of make synth.
 
 4. Limits of the Results
 ========================
