@@ -84,6 +84,22 @@ export GDS_ALLOW_EMPTY      = fake.*
 # -----------------------------------------------------------------------------
 export CORE_UTILIZATION     = 40
 export CORE_ASPECT_RATIO    = 1
+
+# The code tables of qld_seq are 50 small macros, whose halos fill most of a
+# core sized at 40 %. The macros then sit halo to halo, and a clock buffer
+# among them finds no row within reach of detailed placement, so qld_seq
+# gets a larger core.
+ifeq ($(QLD_UNIT),qld_seq)
+  export CORE_UTILIZATION   = 25
+endif
 export CORE_MARGIN          = 2
 export PLACE_DENSITY        = 0.55
 export MACRO_PLACE_HALO     = 2 2
+
+# -----------------------------------------------------------------------------
+# Timing repair
+# -----------------------------------------------------------------------------
+# Hold is repaired to +30 ps on global-route parasitics, because detailed route
+# moved the macro input paths of qld_seq by up to 15 ps at BC, and a repair to
+# zero then left them failing.
+export HOLD_SLACK_MARGIN    = 30
