@@ -67,10 +67,12 @@ that are not built yet are listed too, because the requirements ask for them.
    14   The synthesized netlist has not run a top-level   The top-level tests run in the Verilator harness, which cannot
         test                                              simulate the UDP flop models of the ASAP7 cells. make gls checks
                                                           only the reset from X, in Icarus
-   15   make pnr has not run to the end, and its unit     qld_cnu (about 48,000 cells) was stopped in detailed route, and
-        layouts ran on the tree before the code-table     qld_intake, qld_perm and qld_seq had not finished. The
-        change                                            code-table change on main did not yet build in every unit
-                                                          (doc/synthesis.rst, section 3.3)
+   15   make pnr has not run to the end, and four unit    qld_intake, qld_perm, qld_seq, qld_out and qld_llrmap pass on the
+        layouts are from the tree before any-row lanes    present RTL. qld_cnu (about 48,000 cells) reached only global
+                                                          route there, because its layout needs most of the shared
+                                                          machine's memory. qld_vnu, qld_sched and qld_ctxmem were not laid
+                                                          out again. qld_seq passes hold at BC by only +6.0 ps on its
+                                                          code-table macros (doc/synthesis.rst, section 3.3)
    16   No CI test bounds the cycles of a fixed           Mutant m33 (bank B counts as live whenever it is valid) only
         workload, so a fault that only delays passes      delays passes, and it survives top-z64-random, unit-sched,
         passes every test                                 top-z64-abort and top-z64c3-latency-soft

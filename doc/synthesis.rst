@@ -51,30 +51,35 @@ save RAM has only two words of 1,024 bits at this size and stays in flops.
 That brings the block to 128,576 cells, so the sign and hard-decision RAMs of
 the two contexts made up 126,122 cells, about half of the block.
 
-This is still three times the 40,000 cells past which the requirements allow a
-reduced size or a unit-by-unit layout, and about four times what routes in an
-hour here. make pnr therefore lays out the units one by one at the layout
-build, from the same config.mk and constraints.sdc. qld_top itself adds only
-the wiring between the units and a little glue logic, which are not laid out.
-Table 2 gives the cells of every unit after synthesis.
+The block is still past the 40,000 cells beyond which the requirements allow
+a reduced size or a unit-by-unit layout (181,453 cells at commit e804d9f,
+Table 5), and far beyond what routes in an hour here. make pnr therefore lays
+out the units one by one at the layout build, from the same config.mk and
+constraints.sdc. qld_top itself adds only the wiring between the units and a
+little glue logic, which are not laid out. Table 2 gives the cells of every
+unit after synthesis. qld_cnu was last synthesized alone at commit 44b9f2e,
+and every other unit at commit 4da5fa0.
 
-.. table:: Table 2. Cells per unit at the layout build (synthesis step of make pnr)
+.. table:: Table 2. Cells per unit at the layout build (synthesis step of make pnr-UNIT)
 
-   ==========  ======  ========  =====================================================
-   Unit        Cells   Macros    Main contents
-   ==========  ======  ========  =====================================================
-   qld_cnu     47,344  none      Banks F, B and S of 8 x 16 check states, row and lane
-                                 selects, c2v and accumulation
-   qld_vnu     15,159  none      Posterior, v2c, hold stage, flip count
-   qld_ctxmem  14,690  21        Save RAM in flops, port muxes. Chan in 2
-                                 fakeram7_128x64, sign and hd in 19 fakeram7_64x21
-   qld_sched   12,322  none      Context table, fair-share arithmetic (qld_share)
-   qld_intake  11,734  none      Registers, descriptor FIFOs, LLR tables
-   qld_perm     7,961  none      Four inverse and four forward rotators
-   qld_seq      6,526  8         Slot issue. Code tables in 8 fakeram7_128x64
-   qld_out      2,547  none      Completion order, status records
-   qld_llrmap   1,266  none      Beat parser, LLR mapping
-   ==========  ======  ========  =====================================================
+   ==========  ======  ========  =======  =============================================
+   Unit        Cells   Macros    Commit   Main contents
+   ==========  ======  ========  =======  =============================================
+   qld_cnu     47,344  none      44b9f2e  Banks F, B and S of 8 x 16 check states, row
+                                          and lane selects, c2v and accumulation
+   qld_vnu     28,639  none      4da5fa0  Posterior, v2c, five hold stages, flip count
+   qld_ctxmem  21,043  21        4da5fa0  Save RAM in flops, port muxes. Chan in 2
+                                          fakeram7_128x64, sign and hd in 19
+                                          fakeram7_64x21
+   qld_sched   16,313  none      4da5fa0  Context table, fair-share arithmetic
+                                          (qld_share)
+   qld_intake  13,181  none      4da5fa0  Registers, descriptor FIFOs, LLR tables
+   qld_seq      8,825  50        4da5fa0  Slot issue. Two code tables of 296 x 134 bits
+                                          in 50 fakeram7_64x28
+   qld_perm     8,041  none      4da5fa0  Four inverse and four forward rotators
+   qld_llrmap   2,866  none      4da5fa0  Beat parser, soft-plane merge, LLR mapping
+   qld_out      2,575  none      4da5fa0  Completion order, status records
+   ==========  ======  ========  =======  =============================================
 
 qld_cnu is itself past 40,000 cells, because its working banks and their
 any-row selects grow with MAX_ROWS x Z. It is laid out at the layout build like
@@ -88,6 +93,17 @@ insertion delay once the tree is built (about 200 ps at WC in qld_vnu), and
 the hold repair of the flow ran out of buffers on qld_vnu, qld_cnu and
 qld_ctxmem. Before clock tree synthesis the clock is ideal and the reference
 makes no difference.
+
+Every unit gets a core of 40% utilization, except qld_seq, which gets 25%.
+Its 50 code-table macros with their 2 um halos fill about two thirds of a core
+sized at 40%. The macro placer then set them halo to halo, and detailed
+placement after clock tree synthesis found no free row within reach of one
+clock buffer among them (DPL-0036).
+
+The flow repairs hold to a margin of +30 ps rather than to zero, on the
+parasitics of global route. With a margin of zero, qld_seq routed clean but
+ended at -15.1 ps hold at BC on 61 inputs of its code-table macros, because
+detailed route changed those short paths after the last repair.
 
 3. Results
 ==========
@@ -172,39 +188,79 @@ Both worst paths run from paddr_i to the register file of qld_intake.
 3.3 Unit Layouts
 ----------------
 
-The unit layouts of Table 6 ran on the tree at commit 44b9f2e with this flow
-set-up and the FLOP_BITS parameter applied, through make pnr-UNIT for each
-unit, two or three at a time with two or three threads each. make pnr as a
+Table 6 gives the unit layouts, each run alone through make pnr-UNIT with
+two threads, at most two units at a time. The Commit column names the tree
+that each row ran on. Commits 4da5fa0 and 76325d2 hold the same RTL, and
+76325d2 adds the larger core of qld_seq and the hold margin of section 2 to
+syn/config.mk. The rows of commit 44b9f2e come from the tree before any-row
+lanes, holds, soft loads and abort, and were not run again. make pnr as a
 whole has not been run, and its summary has not been produced. Slack is in
 picoseconds, after detailed route with extracted parasitics.
 
 .. table:: Table 6. Unit layouts at the layout build (make pnr-UNIT)
 
-   ==========  ============  ===========  ===  ========  =======  ========  =======
-   Unit        Reached       Routed nets  DRC  WC setup  WC hold  BC setup  BC hold
-   ==========  ============  ===========  ===  ========  =======  ========  =======
-   qld_cnu     Global route  -            -    +410.3    +10.4    +689.4    +15.7
-   qld_vnu     Passed        16,581       0    +479.2    +10.3    +1033.5   +15.9
-   qld_sched   Passed        15,295       0    +254.7    +25.1    +794.2    +24.5
-   qld_intake  Placement     -            -    -         -        -         -
-   qld_ctxmem  Passed        18,496       0    +567.1    +11.4    +729.6    +5.0
-   qld_perm    Routing       -            -    -         -        -         -
-   qld_seq     Routing       -            -    -         -        -         -
-   qld_out     Passed        3,207        0    +995.7    +20.8    +1289.5   +23.6
-   qld_llrmap  Passed        1,692        0    +526.5    +36.3    +723.8    +29.1
-   ==========  ============  ===========  ===  ========  =======  ========  =======
+   ==========  =======  ============  ===========  ===  ========  =======  ========  =======
+   Unit        Commit   Reached       Routed nets  DRC  WC setup  WC hold  BC setup  BC hold
+   ==========  =======  ============  ===========  ===  ========  =======  ========  =======
+   qld_cnu     44b9f2e  Global route  -            -    +410.3    +10.4    +689.4    +15.7
+   qld_vnu     44b9f2e  Passed        16,581       0    +479.2    +10.3    +1033.5   +15.9
+   qld_sched   44b9f2e  Passed        15,295       0    +254.7    +25.1    +794.2    +24.5
+   qld_intake  4da5fa0  Passed        15,994       0    +291.4    +20.2    +736.6    +25.0
+   qld_ctxmem  44b9f2e  Passed        18,496       0    +567.1    +11.4    +729.6    +5.0
+   qld_perm    4da5fa0  Passed        10,888       0    +976.5    +0.5     +1276.6   +12.1
+   qld_seq     76325d2  Passed        12,662       0    +86.9     +52.1    +526.6    +6.0
+   qld_out     4da5fa0  Passed        3,233        0    +975.3    +21.1    +1286.4   +26.6
+   qld_llrmap  4da5fa0  Passed        3,834        0    +733.4    +18.3    +803.4    +24.2
+   ==========  =======  ============  ===========  ===  ========  =======  ========  =======
 
-Every unit that finished met each criterion of section 1. qld_cnu (49,801
-instances after global route) went through global route. Its figures in Table 6
-come from an OpenSTA run on the saved global-route database, with parasitics
-estimated from the global route. Its detailed route was stopped before the
-first pass finished, because the shared machine was close to running out of
-memory. qld_perm and qld_seq were stopped in the first pass of detailed route
-and qld_intake in placement, at the end of the time set for these runs.
+Every unit that finished met each criterion of section 1. Table 7 gives the
+cells, the run time from floorplan to the final report, and the peak memory of
+every row run on the present RTL. Synthesis took under a minute for each of
+them. The peak is that of detailed route in every unit.
 
-Hold was met by the flow's own repair, which placed 100 hold buffers in
-qld_ctxmem and none in the other units. The worst hold slack of a finished
-unit is +5.0 ps (qld_ctxmem at BC).
+.. table:: Table 7. Size and cost of the unit layouts (make pnr-UNIT)
+
+   ==========  ======  ======  ========  ===========
+   Unit        Cells   Macros  Run time  Peak memory
+   ==========  ======  ======  ========  ===========
+   qld_intake  13,181  none    34 min    5.3 GB
+   qld_perm     8,041  none    42 min    3.8 GB
+   qld_seq      8,825  50      34 min    7.2 GB
+   qld_out      2,575  none    8 min     1.8 GB
+   qld_llrmap   2,866  none    10 min    3.5 GB
+   ==========  ======  ======  ========  ===========
+
+qld_seq failed twice before it passed. With the core at 40%, detailed
+placement after clock tree synthesis could not place one clock buffer among
+the code-table macros (DPL-0036). With the core at 25% and hold repaired to
+zero, every net routed without a DRC violation, but 61 macro inputs ended
+at -15.1 ps hold at BC. The row of Table 6 is the third run, which reused the
+synthesis, floorplan and placement of the second and repaired hold to +30 ps
+from clock tree synthesis on. The flow placed 720 hold buffers in qld_seq, and
+none in qld_perm, qld_intake, qld_out or qld_llrmap. The margin leaves
+qld_seq at only +6.0 ps at BC on the same macro inputs, because detailed
+route moved them by about 24 ps. The four units of commit 4da5fa0 were laid
+out with hold repaired to zero, and qld_perm passed by +0.5 ps at WC.
+
+The detailed route of qld_intake and of the second qld_seq run was killed by
+the kernel when the shared machine ran out of memory (at 4.5 and 5.1 GB). Both
+were restarted at detailed route from the saved global route.
+
+qld_cnu was not laid out again. Its layout needs most of the memory of the
+machine, and the full-size make synth ran beside these runs throughout. Its row
+is from commit 44b9f2e, where it went through global route (49,801 instances).
+Those figures come from an OpenSTA run on the saved global-route database,
+with parasitics estimated from the global route, and its detailed route was
+stopped before the first pass finished. qld_vnu was not laid out again
+either, for lack of time. It has grown to 28,639 cells with the hold stages,
+so its row of commit 44b9f2e says little about the present unit.
+
+The worst setup path of qld_seq (+86.9 ps at WC) runs from pass_start_i
+through the slot issue logic to seq_ready_next_o without a flop. In qld_top
+this is one cycle from the pass_start flop of qld_sched through qld_seq and
+back into the pick of qld_sched. The unit layouts do not time it whole
+(section 4). make synth-layout does, before placement, and its worst path of
+the block has +469.7 ps (Table 5).
 
 3.4 Gate Level
 --------------
