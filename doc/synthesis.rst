@@ -193,9 +193,9 @@ two threads, at most two units at a time. The Commit column names the tree
 that each row ran on. Commits 4da5fa0 and 76325d2 hold the same RTL, and
 76325d2 adds the larger core of qld_seq and the hold margin of section 2 to
 syn/config.mk. The rows of commit 44b9f2e come from the tree before any-row
-lanes, holds, soft loads and abort, and were not run again. make pnr as a
-whole has not been run, and its summary has not been produced. Slack is in
-picoseconds, after detailed route with extracted parasitics.
+lanes, holds, soft loads and abort, and were not run again to the end. make
+pnr as a whole has not been run, and its summary has not been produced. Slack
+is in picoseconds, after detailed route with extracted parasitics.
 
 .. table:: Table 6. Unit layouts at the layout build (make pnr-UNIT)
 
@@ -251,9 +251,15 @@ machine, and the full-size make synth ran beside these runs throughout. Its row
 is from commit 44b9f2e, where it went through global route (49,801 instances).
 Those figures come from an OpenSTA run on the saved global-route database,
 with parasitics estimated from the global route, and its detailed route was
-stopped before the first pass finished. qld_vnu was not laid out again
-either, for lack of time. It has grown to 28,639 cells with the hold stages,
-so its row of commit 44b9f2e says little about the present unit.
+stopped before the first pass finished.
+
+qld_ctxmem was started on the present RTL at commit 76325d2 and went through
+global route, with +548.9 ps setup slack at WC on global-route parasitics and
+618 hold buffers. It was stopped at the start of detailed route, because the
+machine had too little memory left for it beside qld_sched, so its row of
+Table 6 is still that of commit 44b9f2e. qld_vnu was not laid out again, for
+lack of time. It has grown to 28,639 cells with the hold stages, so its row of
+commit 44b9f2e says little about the present unit.
 
 The worst setup path of qld_seq (+86.9 ps at WC) runs from pass_start_i
 through the slot issue logic to seq_ready_next_o without a flop. In qld_top
