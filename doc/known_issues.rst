@@ -67,11 +67,12 @@ that are not built yet are listed too, because the requirements ask for them.
    14   The synthesized netlist has not run a top-level   The top-level tests run in the Verilator harness, which cannot
         test                                              simulate the UDP flop models of the ASAP7 cells. make gls checks
                                                           only the reset from X, in Icarus
-   15   make pnr has not run to the end, and four unit    qld_intake, qld_perm, qld_seq, qld_out and qld_llrmap pass on the
-        layouts are from the tree before any-row lanes    present RTL. qld_cnu (about 48,000 cells) reached only global
-                                                          route there, because its layout needs most of the shared
-                                                          machine's memory. qld_vnu, qld_sched and qld_ctxmem were not laid
-                                                          out again. qld_seq passes hold at BC by only +6.0 ps on its
+   15   make pnr has not run to the end, and three unit   qld_sched, qld_intake, qld_perm, qld_seq, qld_out and qld_llrmap
+        layouts are from the tree before any-row lanes    pass on the present RTL. qld_cnu (about 48,000 cells) was not run
+                                                          again, because its layout needs most of the shared machine's
+                                                          memory, and reached only global route on the earlier tree.
+                                                          qld_ctxmem stopped after global route and qld_vnu was not run
+                                                          again. qld_seq passes hold at BC by only +6.0 ps on its
                                                           code-table macros (doc/synthesis.rst, section 3.3)
    16   No CI test bounds the cycles of a fixed           Mutant m33 (bank B counts as live whenever it is valid) only
         workload, so a fault that only delays passes      delays passes, and it survives top-z64-random, unit-sched,

@@ -204,7 +204,7 @@ is in picoseconds, after detailed route with extracted parasitics.
    ==========  =======  ============  ===========  ===  ========  =======  ========  =======
    qld_cnu     44b9f2e  Global route  -            -    +410.3    +10.4    +689.4    +15.7
    qld_vnu     44b9f2e  Passed        16,581       0    +479.2    +10.3    +1033.5   +15.9
-   qld_sched   44b9f2e  Passed        15,295       0    +254.7    +25.1    +794.2    +24.5
+   qld_sched   76325d2  Passed        19,472       0    +126.6    +36.8    +687.0    +30.6
    qld_intake  4da5fa0  Passed        15,994       0    +291.4    +20.2    +736.6    +25.0
    qld_ctxmem  44b9f2e  Passed        18,496       0    +567.1    +11.4    +729.6    +5.0
    qld_perm    4da5fa0  Passed        10,888       0    +976.5    +0.5     +1276.6   +12.1
@@ -223,6 +223,7 @@ them. The peak is that of detailed route in every unit.
    ==========  ======  ======  ========  ===========
    Unit        Cells   Macros  Run time  Peak memory
    ==========  ======  ======  ========  ===========
+   qld_sched   16,313  none    40 min    5.7 GB
    qld_intake  13,181  none    34 min    5.3 GB
    qld_perm     8,041  none    42 min    3.8 GB
    qld_seq      8,825  50      34 min    7.2 GB
@@ -236,8 +237,9 @@ the code-table macros (DPL-0036). With the core at 25% and hold repaired to
 zero, every net routed without a DRC violation, but 61 macro inputs ended
 at -15.1 ps hold at BC. The row of Table 6 is the third run, which reused the
 synthesis, floorplan and placement of the second and repaired hold to +30 ps
-from clock tree synthesis on. The flow placed 720 hold buffers in qld_seq, and
-none in qld_perm, qld_intake, qld_out or qld_llrmap. The margin leaves
+from clock tree synthesis on. The flow placed 720 hold buffers in qld_seq and
+33 in qld_sched, both with the margin, and none in qld_perm, qld_intake,
+qld_out or qld_llrmap. The margin leaves
 qld_seq at only +6.0 ps at BC on the same macro inputs, because detailed
 route moved them by about 24 ps. The four units of commit 4da5fa0 were laid
 out with hold repaired to zero, and qld_perm passed by +0.5 ps at WC.

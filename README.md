@@ -103,12 +103,12 @@ are the requirements' figures.
 | RAM per context | 461,824 logical bits, 720,896 in macros, on an earlier tree | about 455 Kbit | make synth |
 | Layout build synthesis at 450 MHz, before placement | 181,453 cells, worst WC setup slack +469.7 ps | no negative slack | make synth-layout |
 | Gate-level reset from X, layout build netlist in Icarus | every control output known for 2,000 cycles, on an earlier tree | every control output known | make gls |
-| Unit layouts at the layout build, present RTL | qld_intake, qld_perm, qld_seq, qld_out and qld_llrmap pass, worst slack +86.9 ps setup and +0.5 ps hold. qld_cnu, qld_vnu, qld_sched and qld_ctxmem not run again (earlier tree only) | every net routed, no router DRC violation, no negative slack at WC and BC | make pnr-UNIT (doc/synthesis.rst) |
+| Unit layouts at the layout build, present RTL | qld_sched, qld_intake, qld_perm, qld_seq, qld_out and qld_llrmap pass, worst slack +86.9 ps setup and +0.5 ps hold. qld_cnu, qld_vnu and qld_ctxmem not run to the end (earlier tree only) | every net routed, no router DRC violation, no negative slack at WC and BC | make pnr-UNIT (doc/synthesis.rst) |
 
 make pnr lays out the block unit by unit at the layout build (Z = 16, two
 contexts, MAX_ROWS = 8), because the whole block is 181,453 cells at that
-size. The layout-build synthesis and five of the nine unit layouts ran on
-the present RTL. The full-size synthesis, the other four unit layouts and the
+size. The layout-build synthesis and six of the nine unit layouts ran on
+the present RTL. The full-size synthesis, the other three unit layouts and the
 gate-level check ran on earlier trees, before any-row lanes, holds, soft loads
 and abort were added, and make synth has not completed on the present RTL
 (doc/synthesis.rst and doc/known_issues.rst).
