@@ -209,8 +209,8 @@ is in picoseconds, after detailed route with extracted parasitics.
    qld_ctxmem  44b9f2e  Passed        18,496       0    +567.1    +11.4    +729.6    +5.0
    qld_perm    4da5fa0  Passed        10,888       0    +976.5    +0.5     +1276.6   +12.1
    qld_seq     76325d2  Passed        12,662       0    +86.9     +52.1    +526.6    +6.0
-   qld_out     4da5fa0  Passed        3,233        0    +975.3    +21.1    +1286.4   +26.6
-   qld_llrmap  4da5fa0  Passed        3,834        0    +733.4    +18.3    +803.4    +24.2
+   qld_out     76325d2  Passed        3,234        0    +975.9    +43.6    +1287.2   +36.9
+   qld_llrmap  76325d2  Passed        3,835        0    +703.7    +42.6    +789.1    +30.3
    ==========  =======  ============  ===========  ===  ========  =======  ========  =======
 
 Every unit that finished met each criterion of section 1. Table 7 gives the
@@ -227,8 +227,8 @@ them. The peak is that of detailed route in every unit.
    qld_intake  13,181  none    34 min    5.3 GB
    qld_perm     8,041  none    42 min    3.8 GB
    qld_seq      8,825  50      34 min    7.2 GB
-   qld_out      2,575  none    8 min     1.8 GB
-   qld_llrmap   2,866  none    10 min    3.5 GB
+   qld_out      2,575  none    9 min     1.8 GB
+   qld_llrmap   2,866  none    10 min    3.4 GB
    ==========  ======  ======  ========  ===========
 
 qld_seq failed twice before it passed. With the core at 40%, detailed
@@ -237,12 +237,15 @@ the code-table macros (DPL-0036). With the core at 25% and hold repaired to
 zero, every net routed without a DRC violation, but 61 macro inputs ended
 at -15.1 ps hold at BC. The row of Table 6 is the third run, which reused the
 synthesis, floorplan and placement of the second and repaired hold to +30 ps
-from clock tree synthesis on. The flow placed 720 hold buffers in qld_seq and
-33 in qld_sched, both with the margin, and none in qld_perm, qld_intake,
-qld_out or qld_llrmap. The margin leaves
+from clock tree synthesis on. With the margin, the flow placed 720 hold
+buffers in qld_seq, 33 in qld_sched and one each in qld_out and qld_llrmap.
+qld_out and qld_llrmap were first laid out at commit 4da5fa0 and passed, and
+their rows of Table 6 are the runs from clock tree synthesis on at commit
+76325d2. The margin leaves
 qld_seq at only +6.0 ps at BC on the same macro inputs, because detailed
-route moved them by about 24 ps. The four units of commit 4da5fa0 were laid
-out with hold repaired to zero, and qld_perm passed by +0.5 ps at WC.
+route moved them by about 24 ps. qld_intake and qld_perm were laid out at
+commit 4da5fa0 with hold repaired to zero, and qld_perm passed by +0.5 ps at
+WC without a hold buffer.
 
 The detailed route of qld_intake and of the second qld_seq run was killed by
 the kernel when the shared machine ran out of memory (at 4.5 and 5.1 GB). Both
