@@ -237,15 +237,15 @@ the code-table macros (DPL-0036). With the core at 25% and hold repaired to
 zero, every net routed without a DRC violation, but 61 macro inputs ended
 at -15.1 ps hold at BC. The row of Table 6 is the third run, which reused the
 synthesis, floorplan and placement of the second and repaired hold to +30 ps
-from clock tree synthesis on. With the margin, the flow placed 720 hold
-buffers in qld_seq, 33 in qld_sched and one each in qld_out and qld_llrmap.
-qld_out and qld_llrmap were first laid out at commit 4da5fa0 and passed, and
-their rows of Table 6 are the runs from clock tree synthesis on at commit
-76325d2. The margin leaves
-qld_seq at only +6.0 ps at BC on the same macro inputs, because detailed
-route moved them by about 24 ps. qld_intake and qld_perm were laid out at
-commit 4da5fa0 with hold repaired to zero, and qld_perm passed by +0.5 ps at
-WC without a hold buffer.
+from clock tree synthesis on. The margin leaves qld_seq at only +6.0 ps at BC
+on the same macro inputs, because detailed route moved them by about 24 ps.
+
+With the margin, the flow placed 720 hold buffers in qld_seq, 33 in qld_sched
+and one each in qld_out and qld_llrmap. qld_out and qld_llrmap were first laid
+out at commit 4da5fa0 and passed, and their rows of Table 6 are the runs from
+clock tree synthesis on at commit 76325d2. qld_intake and qld_perm were laid
+out at commit 4da5fa0 with hold repaired to zero, and qld_perm passed by
++0.5 ps at WC without a hold buffer.
 
 The detailed route of qld_intake and of the second qld_seq run was killed by
 the kernel when the shared machine ran out of memory (at 4.5 and 5.1 GB). Both
