@@ -57,11 +57,12 @@ row whose cover is not yet built says so.
                                                                   14 cycles
    9    Slot-addressed sign RAM exceeds the 455 Kbit    High      Sign RAM per lane addressed by circulant, in    unit-model (bank rule). make synth on an
         budget                                                    two banks chosen by the code compiler           earlier tree (doc/synthesis.rst). It has
-                                                                                                                  not completed on the present RTL
+                                                                                                                  not completed on the present RTL. make
+                                                                                                                  synth-ctxmem maps one context
    10   Layout at Z = 64 cannot route in an hour        High      Layout runs at Z = 16, MAX_ROWS = 8, NUM_CTX =  lint-layout, elab-layout, top-layout,
-                                                                  2, unit by unit, with every RAM of that build   make synth-layout, make pnr-UNIT (five
-                                                                  over 1,024 bits in macros                       units laid out on an earlier tree, four
-                                                                                                                  unfinished)
+                                                                  2, unit by unit, with every RAM of that build   make synth-layout, make pnr-UNIT (six
+                                                                  over 1,024 bits in macros                       units pass on the present RTL, three
+                                                                                                                  not finished), make gls-top
    11   A queue whose last job is decoding gets no      High      A queue counts as backlogged while it has a     unit-sched (backlog and forfeit rules
         credit, so its job waits behind backlogged                waiting descriptor or a job not yet decided,    against its reference)
         queues while holding a context                            and an idle queue forfeits only positive

@@ -71,9 +71,14 @@ that are not built yet are listed too, because the requirements ask for them.
                                                           Icarus runs about ten cycles a second on the 181,453 cells of the
                                                           layout build. The routed unit netlists of make pnr are not
                                                           simulated
-   15   make pnr has not run to the end, and its unit     qld_cnu (about 48,000 cells) was stopped in detailed route, and
-        layouts ran on the tree before the code-table     qld_intake, qld_perm and qld_seq had not finished. The
-        change                                            code-table change on main did not yet build in every unit
+   15   make pnr has not run to the end, and three unit   qld_sched, qld_intake, qld_perm, qld_seq, qld_out and qld_llrmap
+        layouts are from the tree before any-row lanes    pass on the present RTL. qld_cnu (about 48,000 cells) was not run
+                                                          again, because its layout needs most of the shared machine's
+                                                          memory, and reached only global route on the earlier tree.
+                                                          qld_ctxmem stopped after global route and qld_vnu was not run
+                                                          again. qld_seq passes hold at BC by only +6.0 ps on its
+                                                          code-table macros, and qld_perm passes WC hold by only +0.5 ps,
+                                                          because it was laid out before the 30 ps hold margin was set
                                                           (doc/synthesis.rst, section 3.3)
    16   A paused latency load costs 34 idle cycles,       top-chase-pause-short reads 93.2% issue over twelve pauses of 500
         against at most 32 in the interface               cycles, which is 34 idle cycles a pause, 32 of them the bubbles
@@ -90,6 +95,16 @@ that are not built yet are listed too, because the requirements ask for them.
                                                           and its rows and proofs took 2,054 s in all, so two cores run
                                                           them one at a time for about 35 minutes after make lint elab
                                                           test (estimated from that run, not measured)
+   18   Each code table of qld_seq is built from 25       qld_ram_sp splits the 296 x 134-bit table into 64-word macros.
+        fakeram7_64x28 macros                             Their halos crowd a 40% core, so qld_seq is laid out at 25%
+                                                          utilization. Nine fakeram7_128x64 a table would need 16 fewer
+                                                          macros for about 2% more macro area (found by make pnr-seq, not
+                                                          changed)
+   19   One path runs from qld_sched through qld_seq      pass_start_i reaches seq_ready_next_o inside qld_seq without a
+        back into qld_sched in one cycle                  flop (about 800 ps, +86.9 ps at WC against the unit's port
+                                                          budget), and qld_sched uses it in its pass pick. The unit
+                                                          layouts never time the whole path. make synth-layout times it
+                                                          only before placement
    ===  ================================================  ==================================================================
 
 The best figures of the two attempts were 29.4% at 4:2:1:1 and 27.6% at

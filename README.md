@@ -111,12 +111,12 @@ are the requirements' figures.
 | Gate-level reset from X, layout build netlist in Icarus | every control output known for 2,000 cycles | every control output known | make gls |
 | Mutants, 30 one-line RTL faults | 21 killed, 7 proved equivalent, 2 waived, none surviving | every row killed or proved equivalent, at most two waived | make mutants-ci, run by bash .ci/run (waivers in doc/mutants.rst) |
 | CI run on a fresh clone | 1,098 s in all, of which make mutants-ci took 529 s | about half an hour | bash .ci/run (doc/mutants.rst, section 3.3) |
-| Unit layouts at the layout build | qld_vnu, qld_sched, qld_ctxmem, qld_out and qld_llrmap pass, worst slack +254.7 ps setup and +5.0 ps hold. qld_cnu reached global route, three units unfinished, on an earlier tree | every net routed, no router DRC violation, no negative slack at WC and BC | make pnr-UNIT (doc/synthesis.rst) |
+| Unit layouts at the layout build, present RTL | qld_sched, qld_intake, qld_perm, qld_seq, qld_out and qld_llrmap pass, worst slack +86.9 ps setup and +0.5 ps hold. qld_cnu, qld_vnu and qld_ctxmem not run to the end (earlier tree only) | every net routed, no router DRC violation, no negative slack at WC and BC | make pnr-UNIT (doc/synthesis.rst) |
 
 make pnr lays out the block unit by unit at the layout build (Z = 16, two
 contexts, MAX_ROWS = 8), because the whole block is 181,453 cells at that
-size. The layout-build synthesis, the gate-level tests and the unit
-synthesis runs at full size ran on the present RTL. The full-size synthesis
-of the whole block and the unit layouts of the table ran on earlier trees,
-and make synth has not completed on the present RTL (doc/synthesis.rst and
-doc/known_issues.rst).
+size. The layout-build synthesis, the gate-level tests, six of the nine unit
+layouts and the unit synthesis runs at full size ran on the present RTL. The
+full-size synthesis of the whole block and the other three unit layouts ran
+on earlier trees, and make synth has not completed on the present RTL
+(doc/synthesis.rst and doc/known_issues.rst).
