@@ -55,10 +55,10 @@ row whose cover is not yet built says so.
    8    "Occupied" is undefined, and a 16-cycle         High      Occupied runs from the first slot of the first  top-util, make target-util
         turnaround gives exactly 90% with one context             pass to the final decision. Turnaround at most
                                                                   14 cycles
-   9    Slot-addressed sign RAM exceeds the 455 Kbit    High      Sign RAM per lane addressed by circulant, in    unit-model (bank rule). make synth on an
-        budget                                                    two banks chosen by the code compiler           earlier tree (doc/synthesis.rst). It has
-                                                                                                                  not completed on the present RTL. make
-                                                                                                                  synth-ctxmem maps one context
+   9    Slot-addressed sign RAM exceeds the 455 Kbit    High      Sign RAM per lane addressed by circulant, in    unit-model (bank rule). make synth
+        budget                                                    two banks chosen by the code compiler           reports 472,064 logical and 720,896
+                                                                                                                  macro bits per context
+                                                                                                                  (doc/synthesis.rst)
    10   Layout at Z = 64 cannot route in an hour        High      Layout runs at Z = 16, MAX_ROWS = 8, NUM_CTX =  lint-layout, elab-layout, top-layout,
                                                                   2, unit by unit, with every RAM of that build   make synth-layout, make pnr-UNIT (six
                                                                   over 1,024 bits in macros                       units pass on the present RTL, three

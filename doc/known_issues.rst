@@ -48,15 +48,10 @@ that are not built yet are listed too, because the requirements ask for them.
                                                           circulant limits
    9    An APB read of the table of an enabled code slot  The sequencer grants table access only between slot fetches
         can wait up to one pass (about 297 cycles)
-   10   make synth has not completed on the present       The run on the present RTL passed the flow's memory check, but ABC
-        RTL                                               maps the whole block as one network and ran for more than two
-                                                          hours on one core without finishing. Every unit but qld_cnu
-                                                          meets 450 MHz alone at full size (make synth-UNIT,
-                                                          doc/synthesis.rst section 3.5). The any-row selects of qld_cnu,
-                                                          the paths between units and the RAM bits per context of the
-                                                          present RTL are therefore not timed or counted at full size. A
-                                                          hierarchical synthesis, which maps each module on its own, has
-                                                          not been tried
+   10   make synth takes about three hours and 10.8       ABC maps the whole block of 3,087,145 cells as one network on one
+        GB                                                core. The run on the present RTL met 450 MHz before placement
+                                                          (+455.8 ps at WC, doc/synthesis.rst, section 3.1), but the full
+                                                          size has no layout and no timing with wire parasitics
    11   make elab runs at the layout and z64 builds in    Yosys takes about nine minutes on qld_cnu alone at Z = 256, so the
         CI                                                default build is checked by make elab-default outside CI
    12   Coverage and formal targets are not built         Every unit now runs at the top level, so make coverage (90% of

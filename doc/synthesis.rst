@@ -117,61 +117,62 @@ detailed route changed those short paths after the last repair.
 -------------
 
 The figures of Table 3 were measured by make synth on the tree at commit
-e865692, which holds every unit before the fair-share scheduler was added.
-They are taken before placement, with ideal clocks and no wire parasitics, so
-the slack is optimistic.
+4da5fa0, whose RTL is the present RTL. They are taken before placement, with
+ideal clocks and no wire parasitics, so the slack is optimistic. Hold is not
+judged before clock tree synthesis. The last column gives the earlier run on
+commit e865692, which held every unit before the fair-share scheduler, any-row
+lanes, holds, soft loads and queue abort were added.
 
 .. table:: Table 3. Full-size synthesis (make synth)
 
-   ==========================================  ==========================================
-   Item                                        Value
-   ==========================================  ==========================================
-   Cells                                       2,036,893
-   Flops                                       308,054
-   Latches                                     0
-   Macros                                      200 fakeram7_128x64, 20 fakeram7_256x256
-   Standard-cell and macro area                393,175 um2
-   Worst setup slack at WC                     +511 ps (desc_i to desc_ready_o)
-   Worst register-to-macro path at WC          +662 ps (qld_cnu drain control to a save RAM)
-   Run time and peak memory                    2 h 8 min, 7.5 GB
-   ==========================================  ==========================================
+   ==========================================  ==============================  ==============================
+   Item                                        4da5fa0                         e865692
+   ==========================================  ==============================  ==============================
+   Cells                                       3,087,145                       2,036,893
+   Flops                                       376,703                         308,054
+   Latches                                     0                               0
+   Macros                                      320 fakeram7_128x64,            200 fakeram7_128x64,
+                                               4 fakeram7_256x256,             20 fakeram7_256x256
+                                               50 fakeram7_64x28
+   Standard-cell and macro area                529,000 um2                     393,175 um2
+   Worst setup slack at WC                     +455.8 ps (paddr_i to the       +511 ps (desc_i to
+                                               queue configuration registers)  desc_ready_o)
+   Worst path from a register at WC            +608.5 ps (qld_cnu drain        +662 ps (qld_cnu drain control
+                                               control to a save RAM)          to a save RAM)
+   Run time and peak memory                    3 h 2 min, 10.8 GB              2 h 8 min, 7.5 GB
+   ==========================================  ==============================  ==============================
 
-Table 4 gives the RAM bits of one context, logical and as mapped to macros.
+No path fails, so no RTL was changed for timing. The worst paths start at
+input ports, whose SDC budget takes 30% of the period. Of the run time, 2 h 59
+min is Yosys, and most of that is ABC mapping the whole block as one network
+on one core. The timing step after synthesis is not included.
+
+Table 4 gives the RAM bits of one context, logical and as mapped to macros, as
+make synth reports them.
 
 .. table:: Table 4. RAM bits per context at the default build
 
-   =====  ==============  ==============  ===========================
-   RAM    Logical bits    Macro bits      Macros
-   =====  ==============  ==============  ===========================
-   chan   163,840         262,144         4 x fakeram7_256x256
-   sign   180,224         262,144         32 x fakeram7_128x64
-   save   76,800          131,072         16 x fakeram7_128x64
-   hd     40,960          65,536          1 x fakeram7_256x256
-   Total  461,824         720,896
-   =====  ==============  ==============  ===========================
+   =====  ======  ============  ==============  ==============  ===========================
+   RAM    Arrays  Words x bits  Logical bits    Macro bits      Macros
+   =====  ======  ============  ==============  ==============  ===========================
+   chan   2       80 x 1,024    163,840         262,144         32 x fakeram7_128x64
+   sign   8       88 x 256      180,224         262,144         32 x fakeram7_128x64
+   save   1       85 x 1,024    87,040          131,072         16 x fakeram7_128x64
+   hd     1       160 x 256     40,960          65,536          1 x fakeram7_256x256
+   Total  12                    472,064         720,896
+   =====  ======  ============  ==============  ==============  ===========================
 
-The macro bits are 56% above the logical bits, because the 88-word sign banks
-and the 75-word save RAM fill 128-word macros.
+The macro bits are 53% above the logical bits, because the 80-word channel
+banks, the 88-word sign banks and the 85-word save RAM fill 128-word macros.
+The 472,064 logical bits (461 Kbit) are a little above the requirements'
+figure of about 455 Kbit, because the save RAM holds 17-bit check states for
+rows of up to 160 edges (design review row 16).
 
-make synth was run again on the tree at commit e4da1a7, which holds any-row
-lanes, holds, soft loads and queue abort. It stopped after 36 minutes at the
+An earlier run on the tree at commit e4da1a7 stopped after 36 minutes at the
 flow's memory check, because Yosys took the per-stage data of the qld_vnu
-hold line (five stages of 5,120, 2,560 and 256 bits) and the constant
-reciprocal table of qld_share (256 x 17 bits) for memories over the 4,096-bit
-limit. Each hold stage is now a register of its own, and the table is looked
-up in two halves of 2,176 bits.
-
-make synth was then run on the tree at commit 4da5fa0, whose RTL is the
-present RTL. It passed the memory check and reached technology mapping after
-38 minutes, with 7.9 GB in use. ABC then maps the whole block as one
-network (a 390 MB netlist file), and that step alone had run for more than
-two hours, using one core, when the results below were written. No figure of
-Table 3 or Table 4 comes from that run. Section 3.5 gives every unit but
-qld_cnu synthesized alone at full size.
-
-The save chunks grew with the 8-bit edge position (85 chunks at the default
-build, 87,040 logical bits), and the channel RAM is now split into an even and
-an odd bank. Table 4 does not reflect either change.
+hold line and the constant reciprocal table of qld_share for memories over
+the 4,096-bit limit. Each hold stage is now a register of its own, and the
+table is looked up in two halves of 2,176 bits.
 
 3.2 Layout Build
 ----------------
@@ -408,8 +409,7 @@ machine.
 
 qld_ctxmem holds the RAMs of one context. make synth-ctxmem maps them into 80
 fakeram7_128x64 and one fakeram7_256x256, which is 720,896 macro bits per
-context, the same total as Table 4 although the channel RAM is now split into
-two banks.
+context, the same mapping as Table 4.
 
 qld_cnu was not run alone. It holds the working banks of 20 rows x 256
 columns with their any-row selects, and at the layout build it is already

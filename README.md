@@ -103,8 +103,8 @@ are the requirements' figures.
 | Fair share, four queues at 4:2:1:1 and at 8:4:2:1 | worst 34.9% and 37.3% off | within 10% | make target-share-four, target-share-binary (missed) |
 | Fair share, team's run | worst 193.9% off (weight-1 queue) | within 10% | make target-share-team (missed) |
 | RBER at FER 1e-2, soft3, model against sum-product | 1.794e-2 against 1.937e-2 (ratio 0.926) | within 8% | make fer |
-| Full-size synthesis at 450 MHz, before placement | 2,036,893 cells, worst WC setup slack +511 ps, on an earlier tree | no negative slack | make synth (doc/synthesis.rst) |
-| RAM per context | 461,824 logical bits, 720,896 in macros, on an earlier tree | about 455 Kbit | make synth |
+| Full-size synthesis at 450 MHz, before placement | 3,087,145 cells, 376,703 flops, 374 macros, worst WC setup slack +455.8 ps | no negative slack | make synth (doc/synthesis.rst) |
+| RAM per context | 472,064 logical bits, 720,896 in macros | about 455 Kbit | make synth |
 | Units alone at full size, at 450 MHz before placement | every unit but qld_cnu meets timing, worst WC setup slack +145.9 ps (qld_ctxmem) | no negative slack | make synth-UNIT (doc/synthesis.rst, section 3.5) |
 | Layout build synthesis at 450 MHz, before placement | 181,453 cells, worst WC setup slack +469.7 ps | no negative slack | make synth-layout |
 | Gate-level top-level test, layout build netlist in Icarus | seven hard and soft jobs equal to the model in every output beat and status field, every control output known | one top-level test passes | make gls-top |
@@ -115,8 +115,7 @@ are the requirements' figures.
 
 make pnr lays out the block unit by unit at the layout build (Z = 16, two
 contexts, MAX_ROWS = 8), because the whole block is 181,453 cells at that
-size. The layout-build synthesis, the gate-level tests, six of the nine unit
-layouts and the unit synthesis runs at full size ran on the present RTL. The
-full-size synthesis of the whole block and the other three unit layouts ran
-on earlier trees, and make synth has not completed on the present RTL
-(doc/synthesis.rst and doc/known_issues.rst).
+size. The full-size and layout-build synthesis, the gate-level tests and six
+of the nine unit layouts ran on the present RTL. The other three unit layouts
+ran on earlier trees or did not finish (doc/synthesis.rst and
+doc/known_issues.rst).
