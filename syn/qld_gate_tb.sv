@@ -511,38 +511,17 @@ module qld_gate_tb
   // ---------------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------------
-  task automatic apb_read(input logic [APB_AW-1:0] address, output logic [APB_DW-1:0] data);
-    @(posedge clk);
-    psel  <= 1'b1;
-    paddr <= address;
-    @(posedge clk);
-    penable <= 1'b1;
-    for (int unsigned wait_cycles = 0; wait_cycles < APB_WAIT_LIMIT; wait_cycles++) begin
-      @(negedge clk);
-      if (pready === 1'b1) begin
-        break;
-      end
-    end
-    if (pready !== 1'b1) begin
-      $display("APB read of %h got no pready", address);
-      errors++;
-    end
-    data = prdata;
-    if (pslverr !== 1'b0) begin
-      $display("APB read of %h got PSLVERR", address);
-      errors++;
-    end
-    @(posedge clk);
-    psel    <= 1'b0;
-    penable <= 1'b0;
-  endtask
+  task automatic apb_access(input logic write, input logic [APB_AW-1:0] address,
+                            input logic [APB_DW-1:0] wdata, output logic [APB_DW-1:0] rdata);
+    string access;
 
-  task automatic apb_write(input logic [APB_AW-1:0] address, input logic [APB_DW-1:0] data);
+    access = write ? $sformatf("APB write of %h to %h", wdata, address) :
+        $sformatf("APB read of %h", address);
     @(posedge clk);
     psel   <= 1'b1;
-    pwrite <= 1'b1;
+    pwrite <= write;
     paddr  <= address;
-    pwdata <= data;
+    pwdata <= wdata;
     @(posedge clk);
     penable <= 1'b1;
     for (int unsigned wait_cycles = 0; wait_cycles < APB_WAIT_LIMIT; wait_cycles++) begin
@@ -552,16 +531,28 @@ module qld_gate_tb
       end
     end
     if (pready !== 1'b1) begin
-      $display("APB write of %h to %h got no pready", data, address);
+      $display("%s got no pready", access);
       errors++;
-    end else if (pslverr !== 1'b0) begin
-      $display("APB write of %h to %h got PSLVERR", data, address);
+    end
+    rdata = prdata;
+    if (pslverr !== 1'b0) begin
+      $display("%s got PSLVERR", access);
       errors++;
     end
     @(posedge clk);
     psel    <= 1'b0;
     penable <= 1'b0;
     pwrite  <= 1'b0;
+  endtask
+
+  task automatic apb_read(input logic [APB_AW-1:0] address, output logic [APB_DW-1:0] data);
+    apb_access(1'b0, address, '0, data);
+  endtask
+
+  task automatic apb_write(input logic [APB_AW-1:0] address, input logic [APB_DW-1:0] data);
+    logic [APB_DW-1:0] unused;
+
+    apb_access(1'b1, address, data, unused);
   endtask
 
   initial begin
