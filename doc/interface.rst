@@ -435,9 +435,11 @@ follows it waits until it has been stored. No other access waits for it.
    0x0020                           QUANTUM         RW      [15:0] slots credited per weight unit and round (reset 64)
    0x0024                           BUCKET_RATE     RW      [15:0] token refill in 1/256 slot per cycle (reset 0)
    0x0028                           BUCKET_DEPTH    RW      [15:0] token bucket depth in slots (reset 0)
-   0x002C                           BUCKET_LEVEL    RO      [15:0] whole tokens in the bucket
+   0x002C                           BUCKET_LEVEL    RO      Whole tokens in the bucket, signed, negative while in debt
    0x0030                           STALL_PASSES    RW      [7:0] stall limit in passes, 0 disables (reset 0)
    0x0034                           LOAD_TIMEOUT    RW      [19:0] cycles without a beat while loading (reset 65,536)
+   0x0038                           SCHED_CTRL      RW      [0] reserve: highest context kept for the latency class (reset 1)
+   0x003C                           SCHED_STATUS    RO      [0] reserve in effect (section 8.1)
    0x0040                           ABORT           WO      [3:0] queue to abort (section 7.4), reads 0
    0x0044                           ABORT_STATUS    RO      Bit q set while an abort of queue q is in progress
    0x0100 + 4q                      QUEUE_CFG       RW      Queue q configuration (Table 11)
@@ -456,6 +458,7 @@ follows it waits until it has been stored. No other access waits for it.
    0x0818                           PERF_OCC2_ISS   RO      Of those, cycles that issued a slot
    0x081C                           PERF_GRANTED    RO      Credit granted to all queues, in slots
    0x0820                           PERF_FORFEIT    RO      Credit forfeited by all queues, in slots
+   0x0824                           PERF_HELD       RO      Held passes (section 8.2)
    0x0840 + 4q                      PERF_CHARGED    RO      Slots charged to queue q
    0x0880 + 4q                      QUEUE_DEFICIT   RO      Deficit of queue q in slots, signed
    0x4000 + 0x4000k + 32s + 4w      CODE_TABLE      RW      Word w (0 to 4) of slot s (0 to 295) of code slot k
@@ -514,9 +517,9 @@ already makes its code slot in use.
                                                    address with bits 1:0 not zero
    Write                                           pstrb_i not all ones
    Write of ID, BUILD, CTX_BUSY, STRAY_COUNT,      Always
-   BUCKET_LEVEL, ABORT_STATUS, QUEUE_LEVEL,
-   PERF_CYCLES to PERF_FORFEIT, PERF_CHARGED,
-   QUEUE_DEFICIT
+   BUCKET_LEVEL, SCHED_STATUS, ABORT_STATUS,
+   QUEUE_LEVEL, PERF_CYCLES to PERF_HELD,
+   PERF_CHARGED, QUEUE_DEFICIT
    Write of LLR_TABLE                              An entry with index 4 or above is not negative, or an entry below
                                                    4 is negative (section 4.3)
    Write of QUEUE_CFG                              Weight 0
@@ -619,7 +622,8 @@ is not occupied. The control bits are given in Table 14.
    Bit    Field     Effect of writing 1
    =====  ========  ==============================================================
    0      snapshot  Every counter and deficit is copied to its readable register
-   1      clear     PERF_CYCLES, PERF_ISSUE and the occupancy counters return to 0
+   1      clear     PERF_CYCLES, PERF_ISSUE, the occupancy counters and PERF_HELD
+                    return to 0
                     after the snapshot of the same write is taken. The credit
                     counters (PERF_GRANTED, PERF_FORFEIT, PERF_CHARGED) and the
                     deficits are kept, so credit stays conserved
@@ -742,10 +746,16 @@ as in section 7.1 (decode cycle) and section 7.4 (abort cycle).
 -------------
 
 A free context admits the head descriptor of an enabled queue. Latency-class
-queues come first. The highest context is reserved for latency-class jobs.
-Latency-class jobs may also take a shared context, but only while no bulk
-queue has a descriptor waiting, so latency work can never hold every context
-while bulk work waits.
+queues come first. While SCHED_CTRL bit 0 (reserve) is set, the highest
+context is reserved for latency-class jobs and no bulk job is admitted to it.
+The bit is set at reset. Firmware that runs no latency class clears it, and
+bulk jobs may then be admitted to every context. When the bit is set again, a
+bulk job that holds the highest context runs to its end, and no further bulk
+job is admitted there. SCHED_STATUS bit 0 reads 1 while the reserve bit is set
+and the highest context is free or holds a latency-class job, so it shows when
+the reserve is in effect again. Latency-class jobs may also take a shared
+context, but only while no bulk queue has a descriptor waiting, so latency
+work can never hold every context while bulk work waits.
 
 Within a class, heads are admitted in order of an admission key, largest
 first, and equal keys go in round-robin order after the last admission. The
@@ -851,7 +861,8 @@ first at segment boundaries (section 8.3), and bulk passes are of the default
 code's 144 slots. A bulk code whose pass is longer than 144 slots adds the
 excess of its pass over 144 slots to the bound, because the latency job can
 wait for a whole bulk pass at its first boundary. The token bucket must hold
-at least one pass of the latency job's code when the job arrives.
+at least one pass of the latency job's code when the job arrives, and the
+bound applies to a job accepted while SCHED_STATUS bit 0 reads 1.
 
 9. Job Ends, Abort and Reset
 ============================

@@ -36,6 +36,10 @@
 #define QLD_STALL_PASSES         0x0030u
 #define QLD_LOAD_TIMEOUT         0x0034u
 #define QLD_LOAD_TIMEOUT_RESET   65536u
+#define QLD_SCHED_CTRL           0x0038u
+#define QLD_SCHED_CTRL_RESERVE   (1u << 0)
+#define QLD_SCHED_STATUS         0x003Cu
+#define QLD_SCHED_STATUS_RESERVE (1u << 0)
 
 /* Performance counters, read from the latest snapshot */
 #define QLD_PERF_CTRL            0x0800u
@@ -49,6 +53,7 @@
 #define QLD_PERF_OCC2_ISS        0x0818u
 #define QLD_PERF_GRANTED         0x081Cu
 #define QLD_PERF_FORFEIT         0x0820u
+#define QLD_PERF_HELD            0x0824u
 #define QLD_PERF_CHARGED(q)      (0x0840u + 4u * (q))
 #define QLD_QUEUE_DEFICIT(q)     (0x0880u + 4u * (q))
 
