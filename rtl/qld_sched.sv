@@ -544,7 +544,8 @@ module qld_sched
   // ---------------------------------------------------------------------------
   // pass_start_o is registered, so the pick is made in the cycle before
   // qld_seq is ready, which it reports on seq_ready_next_i. A chased pass can
-  // stall, so the end of a pass is known only from qld_seq.
+  // stall, so the end of a pass is known only from qld_seq. seq_ready_next_i
+  // does not see the pass that starts in this cycle, so no pick is made then.
   logic                    pass_start_q;
   pass_cmd_t               pass_cmd_q;
   logic      [NUM_CTX-1:0] pass_win;
@@ -556,7 +557,7 @@ module qld_sched
   assign pass_win  = ctx_wins(cand);
   assign pass_pick = ctx_encode(pass_win);
   assign pick_ctx  = pass_pick.index;
-  assign fire      = (|cand) && seq_ready_next_i;
+  assign fire      = (|cand) && seq_ready_next_i && !pass_start_q;
 
   always_comb begin
     fire_cmd = '0;

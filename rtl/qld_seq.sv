@@ -275,9 +275,6 @@ module qld_seq
   logic        [SLOT_W-1:0] cur_index;
   logic        [SLOT_W-1:0] cur_last;
   slot_entry_t              cur_entry;
-  logic                     have_entry;
-  logic        [ COL_W-1:0] written;
-  logic                     col_ready;
   logic                     issue;
   logic                     bubble;
   logic                     give_up;
@@ -296,40 +293,84 @@ module qld_seq
   assign cur_index  = start ? '0 : index_q;
   assign cur_last   = start ? start_last : last_q;
 
+  // Running pass, from registers only
+  slot_entry_t              run_entry;
+  logic        [ COL_W-1:0] run_written;
+  logic        [HOLD_W-1:0] run_hold;
+  logic                     run_hold_ok;
+  logic                     run_have_entry;
+  logic                     run_issue;
+  logic                     run_give_up;
+  logic                     run_end;
+
   always_comb begin
-    if (cur_index == SLOT_W'(0)) begin
-      cur_entry = head0_q[cur_code];
-    end else if (cur_index == SLOT_W'(1)) begin
-      cur_entry = head1_q[cur_code];
+    if (index_q == SLOT_W'(0)) begin
+      run_entry = head0_q[code_q];
+    end else if (index_q == SLOT_W'(1)) begin
+      run_entry = head1_q[code_q];
     end else begin
-      cur_entry = fifo_q[fifo_rd_q];
+      run_entry = fifo_q[fifo_rd_q];
     end
   end
 
   always_comb begin
-    written = '0;
+    run_written = '0;
     for (int c = 0; c < NUM_CTX; c++) begin
-      if (cur_tag.ctx == CTX_W'(c)) begin
-        written = load_cols_i[c];
+      if (tag_q.ctx == CTX_W'(c)) begin
+        run_written = load_cols_i[c];
       end
     end
   end
 
-  assign cur_hold         = code_cfg_i[cur_code].hold;
-  assign hold_ok          = cur_hold >= min_hold_q;
-  assign have_entry       = (cur_index < SLOT_W'(FIRST_FETCH)) || (fifo_count_q != '0);
-  assign col_ready        = !cur_chase || (cur_entry.col < written);
-  assign issue            = cur_active && hold_ok && have_entry && col_ready;
-  assign bubble           = cur_active && !issue;
-  assign at_limit         = bubble_count_q == BUBBLE_CNT_W'(CHASE_LIMIT);
-  assign give_up          = bubble && hold_ok && cur_chase && at_limit;
-  assign chase_bubble     = bubble && hold_ok && cur_chase && !at_limit;
-  assign pass_end         = (issue && cur_index == cur_last) || give_up;
-  assign fifo_pop         = issue && (cur_index >= SLOT_W'(FIRST_FETCH));
-  assign flush            = give_up;
-  assign active_d         = cur_active && !pass_end;
+  assign run_hold = code_cfg_i[code_q].hold;
+  assign run_hold_ok = run_hold >= min_hold_q;
+  assign run_have_entry = (index_q < SLOT_W'(FIRST_FETCH)) || (fifo_count_q != '0);
+  assign run_issue      = active_q && run_hold_ok && run_have_entry
+                          && (!chase_q || (run_entry.col < run_written));
+  assign at_limit = bubble_count_q == BUBBLE_CNT_W'(CHASE_LIMIT);
+  assign run_give_up = active_q && !run_issue && run_hold_ok && chase_q && at_limit;
+  assign run_end = (run_issue && index_q == last_q) || run_give_up;
 
-  assign seq_ready_next_o = !active_d;
+  // Pass starting now, at slot 0. A new pass has sent no bubble, so it is
+  // never given up in its start cycle.
+  slot_entry_t              start_entry;
+  logic        [ COL_W-1:0] start_written;
+  logic        [HOLD_W-1:0] start_hold;
+  logic                     start_hold_ok;
+  logic                     start_issue;
+
+  always_comb begin
+    start_written = '0;
+    for (int c = 0; c < NUM_CTX; c++) begin
+      if (pass_cmd_i.tag.ctx == CTX_W'(c)) begin
+        start_written = load_cols_i[c];
+      end
+    end
+  end
+
+  assign start_entry = head0_q[pass_cmd_i.code];
+  assign start_hold = code_cfg_i[pass_cmd_i.code].hold;
+  assign start_hold_ok = start_hold >= min_hold_q;
+  assign start_issue   = start && start_hold_ok
+                         && (!pass_cmd_i.chase || (start_entry.col < start_written));
+
+  // Both together
+  assign cur_entry = start ? start_entry : run_entry;
+  assign cur_hold = start ? start_hold : run_hold;
+  assign hold_ok = start ? start_hold_ok : run_hold_ok;
+  assign issue = start ? start_issue : run_issue;
+  assign give_up = !start && run_give_up;
+  assign bubble = cur_active && !issue;
+  assign chase_bubble = bubble && hold_ok && cur_chase && !at_limit;
+  assign pass_end = (issue && cur_index == cur_last) || give_up;
+  assign fifo_pop = issue && (cur_index >= SLOT_W'(FIRST_FETCH));
+  assign flush = give_up;
+  assign active_d = cur_active && !pass_end;
+
+  // A pass starting in this cycle is left out, so that pass_start_i never
+  // returns to the pick of qld_sched in one cycle. qld_sched makes no pick in
+  // a start cycle, and a pass of one slot is followed by one idle cycle.
+  assign seq_ready_next_o = !active_q || run_end;
 
   // ---------------------------------------------------------------------------
   // Slot issue
@@ -438,7 +479,7 @@ module qld_seq
   `QLD_ASSERT(a_start_hold, start |-> 32'(cur_hold) <= MAX_HOLD)
   `QLD_ASSERT(a_plain_no_bubble, cur_active && !cur_chase && hold_ok |-> issue)
   `QLD_ASSERT(a_hold_at_start, cur_active && !hold_ok |-> cur_index == '0)
-  `QLD_ASSERT(a_entry_ready, cur_active |-> have_entry)
+  `QLD_ASSERT(a_entry_ready, active_q |-> run_have_entry)
   `QLD_ASSERT(a_column_back_to_back, in_column_q |-> issue)
   `QLD_ASSERT(a_first_slot,
               start && !pass_cmd_i.chase && hold_ok |=> slot_q.valid && slot_q.pass_first)
@@ -446,7 +487,7 @@ module qld_seq
                                 && $stable(slot_q.pass))
   `QLD_ASSERT(a_last_index, issue |-> cur_index <= cur_last)
   `QLD_ASSERT(a_give_up_chase, give_up |-> cur_chase)
-  `QLD_ASSERT(a_closing_written, give_up |-> written != '0)
+  `QLD_ASSERT(a_closing_written, give_up |-> run_written != '0)
   `QLD_ASSERT(a_fifo_count, 32'(fifo_count_q) <= FIFO_DEPTH)
   `QLD_ASSERT(a_fifo_no_overrun, fifo_push |-> 32'(fifo_count_q) < FIFO_DEPTH || fifo_pop)
   `QLD_ASSERT(a_ctab_gnt, ctab_gnt_o |-> ctab_req_i)

@@ -1186,7 +1186,7 @@ module sched_bench
       next.col        = issue ? COL_W'(index) : '0;
     end
 
-    seq_ready_next = !(active && !pass_end);
+    seq_ready_next = !(sq_active && !pass_end);
     slot           = sq_slot;
     abandon_valid  = sq_abandon;
     abandon_tag    = sq_abandon_tag;

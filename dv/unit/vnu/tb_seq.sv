@@ -554,7 +554,9 @@ module tb_seq;
       report(f_load === (pass_start && pass_cmd.f_src != FSRC_NONE), now, "f_load_o");
       report(f_src === (pass_start ? pass_cmd.f_src : FSRC_NONE), now, "f_src_o");
       reference_step(now);
-      report(seq_ready_next === !ref_active, now, "seq_ready_next_o");
+      // A pass starting in this cycle is not seen on seq_ready_next_o
+      report(seq_ready_next === (!ref_active || (pass_start && seq_ready)), now,
+             "seq_ready_next_o");
       if (chase_ctx >= 0 && !ref_active) begin
         load_finish = chase_ctx;
         chase_ctx   = -1;
