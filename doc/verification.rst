@@ -101,7 +101,61 @@ checks.
    CODE_CTRL in use    Set while a job of the slot is still loading, clear after the run
    ==================  ==========================================================================
 
-3. Tests
+3. Measurements
+===============
+
+The targets are measured at the ports and through the performance counters
+of the interface specification (section 7.3). The counters are captured by a
+snapshot before any queue is enabled, at every share window when one is
+asked for, and after the run. Table 4 gives each measure.
+
+.. table:: Table 4. Measures
+
+   ====================  ==========================================================  ==============
+   Measure               Definition                                                  Target
+   ====================  ==========================================================  ==============
+   issue-two             Change of PERF_OCC2_ISS over change of PERF_OCC2, whole     At least 90%
+                         run
+   issue-two-window      The same in every share window of full length               At least 90%
+   held passes           Change of PERF_HELD in each share window                    Reported
+   share                 Error of every backlogged queue in every measured window,   Within 10%
+                         as the interface specification defines it (section 8.4)
+   latency               Acceptance to status beat of each latency job accepted      400 + 160 x
+                         while every bulk context holds a bulk job                   (iterations
+                                                                                     + 1) cycles
+   wait for a context    Per queue, longest and mean time at the head of the queue   Reported
+   ====================  ==========================================================  ==============
+
+The wait for a context of a descriptor runs from the latest of three cycles
+(its acceptance, the enable of its queue, and the rise of sreq_valid_o for
+the previous request of its queue) to the rise of sreq_valid_o with its own
+request. Descriptors of one queue are admitted in order, so this is the time
+the descriptor spends at the head of its queue. A descriptor that fails its
+check has no request and is not counted.
+
+With --share-min-weight W the share target is asserted for the queues of
+weight W and above, and the lighter queues are reported only. The team's run
+uses W = 4, because a weight-1 queue of its sixteen is owed 3.9 passes a
+window and one pass is 26% of its share.
+
+The latency bound applies only while the token bucket holds a pass of the
+latency job's code (interface specification, section 8.5). With
+--latency-tokens each latency job is released only after a BUCKET_LEVEL read
+shows that much. With --reserve the harness writes SCHED_CTRL before any queue
+is enabled and expects SCHED_STATUS to read the same value while every
+context is free. The sense requests show the context of every admission, so
+a bulk job admitted to the highest context from the cycle in which a write
+that sets the reserve completes is an error.
+
+A run with --assert-targets exits with status 2 when targets were missed and
+every other check passed, and with status 1 on any functional error. Each
+make target-* rule runs its scenario that way through dv/run_target.sh. A
+miss fails the rule unless dv/tests/known_misses.txt lists the scenario and
+the measure (the name before the parenthesis of the target line), and every
+entry there is also in doc/known_issues.rst. A listed miss prints its figures
+and a line marked KNOWN.
+
+4. Tests
 ========
 
 ``make test`` runs every unit and top-level test and ends with a line of
@@ -109,9 +163,9 @@ passed and failed counts. A test that fails and is listed in
 dv/tests/known_failures.txt is reported as known and does not fail the run.
 Every such test also appears in doc/known_issues.rst. The top-level scenarios
 are defined in dv/tb/tb.mk, and the builds they run on are given in
-dv/builds.mk. Table 4 lists them.
+dv/builds.mk. Table 5 lists them.
 
-.. table:: Table 4. Tests
+.. table:: Table 5. Tests
 
    ====================  =========  ==========================================================
    Target                Build      Purpose
@@ -173,7 +227,7 @@ dv/builds.mk. Table 4 lists them.
                                     alone with an access on every port in its first cycle, code
                                     slots refused while in use and rewritten while idle
    top-z64c3-latency-    z64c3      Latency bound while bulk SOFT3 and SOFT2 jobs load, decode
-   soft                             to the cap and correct
+   soft                             to the cap and correct, asserted
    top-z64c3-random      z64c3      Three contexts, seven queues
    top-layout            layout     Layout size, Z = 16, MAX_ROWS = 8
    top-z128-edge         z128       Shifts 0 and Z - 1, two-slot columns at Z = 128
@@ -183,7 +237,25 @@ dv/builds.mk. Table 4 lists them.
                                     conservation (known failure, see the known issues)
    top-share-two         z64c3      Fair share at 3:1, the bound asserted
    top-share-even        z64c3      Fair share at 1:1, the bound asserted
-   top-latency           z64c3      Latency bound with bulk jobs at capped 60 iterations
+   top-share-four-open   z64c4      Fair share at 4:2:1:1 with the reserve cleared, four bulk
+                                    contexts, the bound asserted
+   top-share-binary-     z64c4      The same at 8:4:2:1
+   open
+   top-share-four-       z64c4      Fair share at 4:2:1:1 with the reserve set and an idle
+   reserve                          latency queue, three bulk contexts, the bound asserted
+   top-share-team        z64c4      The team's weights with the reserve cleared, every job
+                                    completes, the weight-4 and weight-8 queues asserted and
+                                    the weight-1 queues and every wait for a context reported
+   top-latency           z64c3      Latency bound with bulk jobs at capped 60 iterations,
+                                    asserted
+   top-latency-shallow   z64c3      The same with BUCKET_DEPTH of one pass (144 slots)
+   top-latency-restore   z64c3      Two bulk contexts alternating and latency releases swept
+                                    over the phases of a bulk pass in steps of 8 cycles, so a
+                                    bank-S restore starts just before some latency admissions,
+                                    latency bound asserted
+   top-latency-toggle    z64c4      Reserve cleared under four bulk SOFT3 jobs at cap 60 and
+                                    set again, SCHED_STATUS rise, no bulk admission to the
+                                    highest context after the set, latency bound asserted
    top-chase-pause       z64c3      Latency loads paused 2,000 cycles in mid-pass, the chased
                                     pass abandoned, issue rate over the pauses at least 90%
    top-chase-pause-      z64c3      Latency loads paused 500 cycles beside decoding bulk
@@ -217,15 +289,40 @@ during a load, no code-slot write tried both in use and idle, or no job that
 the model stalls.
 
 The full target scenarios run outside CI as make target-util, target-share
-and target-latency, and make fer compares the model's soft-read FER with the
-sum-product reference (doc/fer.rst).
+and target-latency at the default build, each of them failing on a miss that
+dv/tests/known_misses.txt does not list. make fer compares the model's
+soft-read FER with the sum-product reference (doc/fer.rst). Table 6 lists the
+scenarios added with the reserve control and held passes. The CI tests of
+Table 5 assert the same scenarios at Z = 64.
 
-4. Planned Cases
+.. table:: Table 6. Target scenarios of the reserve and held passes
+
+   ===========================  ==================================================================
+   make target                  Scenario
+   ===========================  ==================================================================
+   target-share-four            4:2:1:1 with the reserve set and an idle latency queue (three bulk
+                                contexts)
+   target-share-four-open       4:2:1:1 with the reserve cleared (four bulk contexts)
+   target-share-binary-open     8:4:2:1 with the reserve cleared
+   target-share-even            1:1, beside target-share-two at 3:1
+   target-share-team            The team's run with the reserve cleared. The weight-4 and weight-8
+                                queues are asserted. A weight-1 queue is owed 3.9 passes a window
+                                and one pass is 26% of its share, so it misses by arithmetic, and
+                                its figures are reported only
+   target-latency-hard-shallow  target-latency-hard with BUCKET_DEPTH 144
+   target-latency-soft-shallow  target-latency-soft with BUCKET_DEPTH 144
+   target-latency-restore       Three bulk contexts in turn, latency releases swept over the
+                                phases of a bulk pass, latency bound
+   target-latency-toggle        Reserve cleared and set again under four bulk SOFT3 jobs at cap
+                                60, status bit, admissions and latency bound
+   ===========================  ==================================================================
+
+5. Planned Cases
 ================
 
-The cases of Table 5 are part of the plan but have no test yet.
+The cases of Table 7 are part of the plan but have no test yet.
 
-.. table:: Table 5. Planned cases
+.. table:: Table 7. Planned cases
 
    ============================================================  ==============================
    Case                                                          Feature

@@ -7,9 +7,10 @@ BUILD_default   := 256 4        5      16          20
 BUILD_z128      := 128 8        6      16          20
 BUILD_z64       := 64  2        4      4           20
 BUILD_z64c3     := 64  3        5      7           20
+BUILD_z64c4     := 64  4        5      16          20
 BUILD_layout    := 16  2        5      4           8
 
-BUILDS          := default z128 z64 z64c3 layout
+BUILDS          := default z128 z64 z64c3 z64c4 layout
 
 build_word       = $(word $(2),$(BUILD_$(1)))
 build_gflags     = -GZ=$(call build_word,$(1),1) -GNUM_CTX=$(call build_word,$(1),2) \

@@ -14,12 +14,12 @@ int main(int argc, char** argv) {
     std::printf("qld_sim: error: %s\n", error.c_str());
     tb::print_usage();
     std::printf("qld_sim: 0 passed, 0 failed\n");
-    return 2;
+    return 1;
   }
 #if !VM_TRACE_FST
   if (!options.trace.empty()) {
     std::printf("qld_sim: error: --trace-fst needs a build with TB_TRACE=1\n");
-    return 2;
+    return 1;
   }
 #endif
 

@@ -51,6 +51,7 @@ tb_sim       = $(OBJ)/cfg_$(subst $(tb_space),_,$(strip $(BUILD_$(1))))/qld_sim
 
 TB_SIM_Z64    := $(call tb_sim,z64)
 TB_SIM_Z64C3  := $(call tb_sim,z64c3)
+TB_SIM_Z64C4  := $(call tb_sim,z64c4)
 TB_SIM_Z128   := $(call tb_sim,z128)
 TB_SIM_LAYOUT := $(call tb_sim,layout)
 
@@ -229,7 +230,7 @@ TOP_BIN_z64c3-latency-soft  := $(TB_SIM_Z64C3)
 TOP_ARGS_z64c3-latency-soft := --code r889_z64.qct --queues 3 --latency-queues 2 --queue-jobs 6,8,20 \
                                --queue-sense 3,2,0 --queue-rber 2e-2,7.5e-3,4e-3 --queue-cap 60,60,20 \
                                --latency-gap 200:2500 --bucket-rate 128 --bucket-depth 4096 \
-                               --latency-target --perf --name soft-ci --seed 199
+                               --latency-target --perf --assert-targets --name soft-ci --seed 199
 
 # build z64c3
 TOP_NAMES   += z64c3-random
@@ -307,8 +308,10 @@ TOP_ARGS_z64-hold-mix := --code t_limits_z64.qct --code2 t_lanes_z64.qct --rber 
 # Targets of the requirements
 # -----------------------------------------------------------------------------
 # Each scenario prints "target <name>(<scenario>): measured X, target Y, met or
-# missed". A miss does not fail the run, a functional error does. Run them
-# with make -k so that every scenario reports.
+# missed". A functional error fails the rule, and so does a miss unless
+# dv/tests/known_misses.txt lists the scenario and the measure, in which case
+# the figures are still printed and marked KNOWN. Run them with make -k so that
+# every scenario reports.
 TARGET_NAMES :=
 
 # issue rate: several contexts busy, one alone, one beside a load, one beside
@@ -334,28 +337,53 @@ TARGET_ARGS_util-output := --code r889.qct --queues 2 --queue-jobs 1,4 --queue-r
                            --queue-cap 60,20 --bp 0.9 --bp-burst 2000 --perf --name beside-output \
                            --seed 109
 
-# fair share: the team's run in full, and fewer queues than contexts
+# Fair share, the team's run in full with the reserve cleared. A weight-1
+# queue is owed 3.9 passes a window and one pass is 26% of its share, so it
+# misses by arithmetic. The lighter queues are reported, and the weight-4 and
+# weight-8 queues are asserted.
 TARGET_NAMES += share-team
 TARGET_BIN_share-team   := $(OBJ)/qld_sim
 TARGET_ARGS_share-team  := --code r889.qct --sense hard --rber 4e-3 --queues 16 --weights 8,8,4,4,1x12 \
-                           --frames 400 --seed 7 --share-window 20000 --name team
+                           --frames 400 --seed 7 --reserve 0 --share-window 20000 \
+                           --share-min-weight 4 --name team
 
+# Fewer backlogged queues than bulk contexts: 3:1 and 1:1
 TARGET_NAMES += share-two
 TARGET_BIN_share-two    := $(OBJ)/qld_sim
 TARGET_ARGS_share-two   := --code r889.qct --rber 4e-3 --queues 2 --weights 3,1 --queue-jobs 150,50 \
                            --share-window 20000 --name two-queues --seed 113
 
+TARGET_NAMES += share-even
+TARGET_BIN_share-even   := $(OBJ)/qld_sim
+TARGET_ARGS_share-even  := --code r889.qct --rber 4e-3 --queues 2 --weights 1,1 --queue-jobs 96,96 \
+                           --share-window 20000 --name even --seed 113
+
+# 4:2:1:1 with the reserve set and its latency queue idle, so four queues
+# share three bulk contexts
 TARGET_NAMES += share-four
 TARGET_BIN_share-four   := $(OBJ)/qld_sim
-TARGET_ARGS_share-four  := --code r889.qct --rber 4e-3 --queues 4 --weights 4,2,1,1 \
-                           --queue-jobs 128,64,32,32 --share-window 20000 --name four-queues \
-                           --seed 149
+TARGET_ARGS_share-four  := --code r889.qct --rber 4e-3 --queues 5 --weights 4,2,1,1,1 \
+                           --latency-queues 4 --queue-jobs 128,64,32,32,0 --reserve 1 \
+                           --share-window 20000 --name four-queues --seed 149
 
 TARGET_NAMES += share-binary
 TARGET_BIN_share-binary  := $(OBJ)/qld_sim
 TARGET_ARGS_share-binary := --code r889.qct --rber 4e-3 --queues 4 --weights 8,4,2,1 \
                             --queue-jobs 160,80,40,20 --share-window 20000 --name binary \
                             --seed 151
+
+# 4:2:1:1 and 8:4:2:1 with the reserve cleared, one bulk context a queue
+TARGET_NAMES += share-four-open
+TARGET_BIN_share-four-open   := $(OBJ)/qld_sim
+TARGET_ARGS_share-four-open  := --code r889.qct --rber 4e-3 --queues 4 --weights 4,2,1,1 \
+                                --queue-jobs 128,64,32,32 --reserve 0 --share-window 20000 \
+                                --name four-open --seed 149
+
+TARGET_NAMES += share-binary-open
+TARGET_BIN_share-binary-open  := $(OBJ)/qld_sim
+TARGET_ARGS_share-binary-open := --code r889.qct --rber 4e-3 --queues 4 --weights 8,4,2,1 \
+                                 --queue-jobs 160,80,40,20 --reserve 0 --share-window 20000 \
+                                 --name binary-open --seed 151
 
 # latency bound: every bulk context on capped 60-iteration jobs, one bulk
 # queue correcting and reloading, latency jobs released at random phases
@@ -374,6 +402,55 @@ TARGET_ARGS_latency-soft := --code r889.qct --queues 4 --latency-queues 3 --queu
                             --queue-cap 60,60,60,20 --latency-gap 200:2500 --latency-phase 7 \
                             --bucket-rate 128 --bucket-depth 4096 --latency-target --perf \
                             --name soft-bulk --seed 131
+
+# Both latency scenarios with BUCKET_DEPTH of one pass of the latency code.
+# Each latency job is released once BUCKET_LEVEL shows a pass, and then runs
+# every pass into debt.
+TARGET_NAMES += latency-hard-shallow
+TARGET_BIN_latency-hard-shallow  := $(OBJ)/qld_sim
+TARGET_ARGS_latency-hard-shallow := --code r889.qct --queues 4 --latency-queues 3 \
+                                    --queue-jobs 16,16,24,50 --queue-rber 2e-2,2e-2,7.5e-3,4e-3 \
+                                    --queue-cap 60,60,60,20 --latency-gap 200:2500 --latency-phase 7 \
+                                    --bucket-rate 128 --bucket-depth 144 --latency-tokens \
+                                    --latency-target --perf --name hard-shallow --seed 127
+
+TARGET_NAMES += latency-soft-shallow
+TARGET_BIN_latency-soft-shallow  := $(OBJ)/qld_sim
+TARGET_ARGS_latency-soft-shallow := --code r889.qct --queues 4 --latency-queues 3 \
+                                    --queue-jobs 16,16,24,50 --queue-sense 3,3,2,0 \
+                                    --queue-rber 2.6e-2,2.6e-2,2e-2,4e-3 --queue-cap 60,60,60,20 \
+                                    --latency-gap 200:2500 --latency-phase 7 --bucket-rate 128 \
+                                    --bucket-depth 144 --latency-tokens --latency-target --perf \
+                                    --name soft-shallow --seed 131
+
+# A bank-S restore started just before a latency admission. Three bulk
+# contexts take turns on capped 60-iteration jobs, so a context switch, and
+# with it a drain and a restore, runs at nearly every bulk pass boundary. Bulk
+# passes restart when a latency job's last pass ends, a fixed time before its
+# status beat, so releasing the next latency job a fixed gap plus 8 x k cycles
+# (mod 144) after that beat steps its admission across every phase of a bulk
+# pass. Some of those admissions land just after a restore has started, with
+# the restore still running at the boundary where the latency pass 0 goes
+# first.
+TARGET_NAMES += latency-restore
+TARGET_BIN_latency-restore  := $(OBJ)/qld_sim
+TARGET_ARGS_latency-restore := --code r889.qct --queues 4 --latency-queues 3 --queue-jobs 2,2,2,36 \
+                               --queue-rber 2e-2,2e-2,2e-2,4e-3 --queue-cap 60,60,60,20 \
+                               --latency-gap 600:600 --latency-sweep 8:144 --bucket-rate 128 \
+                               --bucket-depth 4096 --latency-tokens --latency-target --perf \
+                               --name restore --seed 211
+
+# The reserve cleared under four bulk SOFT3 jobs at cap 60, so a bulk job
+# takes the highest context, then set again. SCHED_STATUS must rise once that
+# job ends, no bulk job may be admitted there after the set, and a latency job
+# submitted once the status bit shows must meet the bound.
+TARGET_NAMES += latency-toggle
+TARGET_BIN_latency-toggle  := $(OBJ)/qld_sim
+TARGET_ARGS_latency-toggle := --code r889.qct --queues 5 --latency-queues 4 --queue-jobs 3,3,3,3,6 \
+                              --queue-sense 3,3,3,3,0 --queue-rber 2.6e-2x4,4e-3 \
+                              --queue-cap 60,60,60,60,20 --reserve-toggle 3000 \
+                              --latency-gap 200:2500 --bucket-rate 128 --bucket-depth 4096 \
+                              --latency-tokens --latency-target --perf --name toggle --seed 223
 
 # CI-sized versions of the target scenarios on the z64c3 build
 TOP_PENDING  :=
@@ -400,6 +477,47 @@ TOP_NAMES    += share-even
 TOP_BIN_share-even   := $(TB_SIM_Z64C3)
 TOP_ARGS_share-even  := --code r889_z64.qct --rber 4e-3 --queues 2 --weights 1,1 --queue-jobs 48,48 \
                         --share-window 20000 --assert-targets --name ci-even --seed 173
+
+# Four contexts: 4:2:1:1 and 8:4:2:1 with the reserve cleared, 4:2:1:1 with
+# the reserve set and its latency queue idle
+TOP_NAMES    += share-four-open
+TOP_BIN_share-four-open    := $(TB_SIM_Z64C4)
+TOP_ARGS_share-four-open   := --code r889_z64.qct --rber 4e-3 --queues 4 --weights 4,2,1,1 \
+                              --queue-jobs 64,32,16,16 --reserve 0 --share-window 20000 \
+                              --assert-targets --name ci-four-open --seed 137
+
+TOP_NAMES    += share-binary-open
+TOP_BIN_share-binary-open  := $(TB_SIM_Z64C4)
+TOP_ARGS_share-binary-open := --code r889_z64.qct --rber 4e-3 --queues 4 --weights 8,4,2,1 \
+                              --queue-jobs 96,48,24,12 --reserve 0 --share-window 20000 \
+                              --assert-targets --name ci-binary-open --seed 139
+
+TOP_NAMES    += share-four-reserve
+TOP_BIN_share-four-reserve  := $(TB_SIM_Z64C4)
+TOP_ARGS_share-four-reserve := --code r889_z64.qct --rber 4e-3 --queues 5 --weights 4,2,1,1,1 \
+                               --latency-queues 4 --queue-jobs 64,32,16,16,0 --reserve 1 \
+                               --share-window 20000 --assert-targets --name ci-four-reserve \
+                               --seed 137
+
+# The team's weights with the reserve cleared. A weight-1 queue is owed 3.9
+# passes a window and one pass is 26% of its share, so it misses by
+# arithmetic. The lighter queues are reported, and the weight-4 and weight-8
+# queues are asserted.
+TOP_NAMES    += share-team
+TOP_BIN_share-team   := $(TB_SIM_Z64C4)
+TOP_ARGS_share-team  := --code r889_z64.qct --sense hard --rber 4e-3 --queues 16 \
+                        --weights 8,8,4,4,1x12 --frames 240 --reserve 0 --share-window 20000 \
+                        --share-min-weight 4 --assert-targets --name ci-team --seed 7
+
+# The reserve cleared and set again under four bulk SOFT3 jobs at cap 60, as
+# in make target-latency-toggle
+TOP_NAMES    += latency-toggle
+TOP_BIN_latency-toggle  := $(TB_SIM_Z64C4)
+TOP_ARGS_latency-toggle := --code r889_z64.qct --queues 5 --latency-queues 4 --queue-jobs 2,2,2,2,4 \
+                           --queue-sense 3,3,3,3,0 --queue-rber 2.6e-2x4,4e-3 \
+                           --queue-cap 60,60,60,60,20 --reserve-toggle 3000 --latency-gap 200:2500 \
+                           --bucket-rate 128 --bucket-depth 4096 --latency-tokens --latency-target \
+                           --perf --assert-targets --name ci-toggle --seed 223
 
 # Chased latency loads: a 2,000-cycle pause in mid-pass, a latency job
 # arriving while two bulk contexts alternate through bank S, and latency
@@ -440,8 +558,28 @@ TOP_NAMES    += latency
 TOP_BIN_latency      := $(TB_SIM_Z64C3)
 TOP_ARGS_latency     := --code r889_z64.qct --queues 3 --latency-queues 2 --queue-jobs 6,8,20 \
                         --queue-rber 2e-2,7.5e-3,4e-3 --queue-cap 60,60,20 --latency-gap 200:2500 \
-                        --bucket-rate 128 --bucket-depth 4096 --latency-target --perf --name ci \
-                        --seed 139
+                        --bucket-rate 128 --bucket-depth 4096 --latency-target --perf \
+                        --assert-targets --name ci --seed 139
+
+# The latency bound with BUCKET_DEPTH of one pass
+TOP_NAMES    += latency-shallow
+TOP_BIN_latency-shallow  := $(TB_SIM_Z64C3)
+TOP_ARGS_latency-shallow := --code r889_z64.qct --queues 3 --latency-queues 2 --queue-jobs 6,8,20 \
+                            --queue-rber 2e-2,7.5e-3,4e-3 --queue-cap 60,60,20 --latency-gap 200:2500 \
+                            --bucket-rate 128 --bucket-depth 144 --latency-tokens --latency-target \
+                            --perf --assert-targets --name ci-shallow --seed 139
+
+# A bank-S restore started just before a latency admission, as in make
+# target-latency-restore but with two bulk contexts alternating, so a restore
+# runs at every bulk pass boundary. The latency releases step 8 cycles at a
+# time across a 144-slot bulk pass.
+TOP_NAMES    += latency-restore
+TOP_BIN_latency-restore  := $(TB_SIM_Z64C3)
+TOP_ARGS_latency-restore := --code r889_z64.qct --queues 3 --latency-queues 2 --queue-jobs 3,3,36 \
+                            --queue-rber 2e-2,2e-2,4e-3 --queue-cap 60,60,20 --latency-gap 600:600 \
+                            --latency-sweep 8:144 --bucket-rate 128 --bucket-depth 4096 \
+                            --latency-tokens --latency-target --perf --assert-targets \
+                            --name ci-restore --seed 211
 
 # The interleave case with SOFT3 bulk loads
 TOP_NAMES    += latency-interleave-soft
@@ -456,7 +594,8 @@ TOP_ARGS_latency-interleave-soft := --code r889_z64.qct --queues 3 --latency-que
 define target_rule
 .PHONY: target-$(1)
 target-$(1): $$(TARGET_BIN_$(1))
-	$$(TARGET_BIN_$(1)) $$(TARGET_ARGS_$(1)) +verilator+rand+reset+2
+	OBJ=$(OBJ) bash dv/run_target.sh target-$(1) $$(TARGET_BIN_$(1)) $$(TARGET_ARGS_$(1)) \
+	  --assert-targets +verilator+rand+reset+2
 endef
 
 $(foreach name,$(TARGET_NAMES),$(eval $(call target_rule,$(name))))

@@ -48,6 +48,10 @@ bool Bench::desc_eligible(int queue) const {
       (outstanding_[queue] > 0 || cycle_ < release_[queue])) {
     return false;
   }
+  if (is_latency(queue) && toggle_ != ToggleState::OFF && toggle_ != ToggleState::SHOWN) {
+    return false;
+  }
+  if (options_.latency_tokens && is_latency(queue) && !tokens_ok_[queue]) return false;
   if (options_.latency_phase_step > 0 && is_latency(queue) &&
       (phase_release_[queue] == 0 || cycle_ < phase_release_[queue])) {
     return false;
@@ -171,6 +175,7 @@ void Bench::sample_desc() {
 
   // every bulk context already holds a bulk job
   if (job.latency) {
+    tokens_ok_[job.queue] = false;
     int bulk = 0;
     for (int c = 0; c < build_.num_ctx; ++c) bulk += ctx_job_[c] >= 0 && !jobs_[ctx_job_[c]].latency;
     job.contended = bulk == build_.num_ctx - 1;
@@ -313,6 +318,20 @@ void Bench::sample_sreq() {
   ++left_queue_[queue];
   if (was_waiting) --waiting_[queue];
 
+  // time at the head of its queue, waiting for a context
+  const uint64_t enabled = enabled_at_[queue] == UINT64_MAX ? 0 : enabled_at_[queue];
+  const uint64_t head    = std::max({job.accept_cycle, last_request_[queue], enabled});
+  if (was_waiting && sreq_since_ >= head) {
+    const uint64_t wait = sreq_since_ - head;
+    wait_sum_[queue] += wait;
+    ++wait_count_[queue];
+    if (wait > longest_wait_[queue]) {
+      longest_wait_[queue]     = wait;
+      longest_wait_job_[queue] = job.index;
+    }
+  }
+  last_request_[queue] = sreq_since_;
+
   if (id != job.id || cols != code.cols || planes_m1 != job.sense || latency != job.latency) {
     std::snprintf(
         text, sizeof text,
@@ -325,10 +344,16 @@ void Bench::sample_sreq() {
     fail(&job, text);
     return;
   }
-  if (!job.latency && ctx == build_.num_ctx - 1) {
+  // The reserve holds for admissions from the cycle in which its write completes
+  const bool top = ctx == build_.num_ctx - 1;
+  if (!job.latency && top && reserve_bit_ && sreq_since_ > reserve_set_at_) {
     std::snprintf(text, sizeof text, "bulk job admitted to context %d, reserved for latency jobs",
                   ctx);
     fail(&job, text);
+  }
+  if (!job.latency && top && !reserve_bit_) ++top_bulk_jobs_;
+  if (!job.latency && reserve_set_at_ > 0 && reserve_bit_ && sreq_since_ > reserve_set_at_) {
+    ++bulk_after_set_;
   }
   if (ctx_job_[ctx] >= 0) {
     std::snprintf(text, sizeof text, "context %d admitted job %d before job %d sent its status",
@@ -671,11 +696,19 @@ void Bench::finish_job(Job& job, const std::vector<uint32_t>& record) {
   job.done       = true;
   job.done_cycle = cycle_;
   --outstanding_[job.queue];
-  if (job.requested && job.ctx >= 0 && job.ctx < build_.num_ctx && ctx_job_[job.ctx] == job.index)
+  if (job.requested && job.ctx >= 0 && job.ctx < build_.num_ctx && ctx_job_[job.ctx] == job.index) {
     ctx_job_[job.ctx] = -1;
+    if (job.ctx == build_.num_ctx - 1) top_free_since_ = cycle_;
+  }
   if (options_.latency_gap_max > 0 && job.latency) {
     const uint32_t span = static_cast<uint32_t>(options_.latency_gap_max - options_.latency_gap_min);
     release_[job.queue] = cycle_ + options_.latency_gap_min + timing_rng_.below(span + 1);
+    if (options_.latency_sweep_step > 0) {
+      const uint64_t phase = static_cast<uint64_t>(sweep_index_++) *
+                             static_cast<uint64_t>(options_.latency_sweep_step) %
+                             static_cast<uint64_t>(options_.latency_sweep_span);
+      release_[job.queue] = cycle_ + options_.latency_gap_min + phase;
+    }
   }
   job.result     = result;
   job.iterations = iterations;

@@ -178,6 +178,7 @@ void Bench::reset_in_traffic() {
     outstanding_[q] = 0;
     release_[q]     = 0;
   }
+  last_request_.fill(0);
   desc_job_        = -1;
   phantom_counted_ = false;
   ctx_job_.fill(-1);
@@ -463,6 +464,19 @@ bool Bench::program() {
     expect_reg(reg.addr, static_cast<uint32_t>(reg.value), reg.name);
   }
 
+  // Reserve bit, written while every context is free, so the status bit
+  // follows it at once
+  reserve_bit_    = true;
+  reserve_set_at_ = 0;
+  if (options_.reserve >= 0) {
+    const uint32_t reserve = static_cast<uint32_t>(options_.reserve);
+    write_reg(REG_SCHED_CTRL, reserve);
+    expect_reg(REG_SCHED_CTRL, reserve, "SCHED_CTRL");
+    expect_reg(REG_SCHED_STATUS, reserve, "SCHED_STATUS with every context free");
+    reserve_bit_ = reserve != 0;
+  }
+  if (options_.reserve_toggle > 0) toggle_ = ToggleState::WAIT_BULK;
+
   // stall stop, load timeout and interrupts
   if (contract_checks()) {
     const struct {
@@ -671,6 +685,8 @@ int Bench::run() {
       check_admission();
       full_queue_step();
       contract_step();
+      reserve_step();
+      tokens_step();
       if (options_.share_window > 0 && cycle_ >= next_snapshot_) {
         request_snapshot();
         next_snapshot_ += options_.share_window;
@@ -789,9 +805,11 @@ int Bench::report() {
 
   report_perf();
   report_share();
+  report_waits();
   report_targets();
   report_contract();
   report_schedule();
+  report_reserve();
   if (worst) {
     std::printf(
         "qld_sim: latency class: %d jobs into an idle queue, worst %llu cycles at %d iterations, "
@@ -821,16 +839,17 @@ int Bench::report() {
       static_cast<int>(jobs_.size()) - completed_, global_errors_,
       static_cast<unsigned long long>(cycle_),
       seconds, seconds > 0.0 ? cycle_ / seconds : 0.0);
-  if (options_.assert_targets && targets_missed_ > 0) {
-    std::printf("qld_sim: FAIL with %d targets missed\n", targets_missed_);
-    ++global_errors_;
-  }
+  // A run that only missed targets exits with 2, so that a known miss can be
+  // told from a functional error
+  const bool missed = options_.assert_targets && targets_missed_ > 0;
+  if (missed) std::printf("qld_sim: FAIL with %d targets missed\n", targets_missed_);
   if (global_errors_ > 0) {
     std::printf("qld_sim: FAIL with %d errors outside job checks\n", global_errors_);
   }
   int failed = static_cast<int>(jobs_.size()) - passed;
   std::printf("qld_sim: %d passed, %d failed\n", passed, failed);
-  return (failed > 0 || global_errors_ > 0) ? 1 : 0;
+  if (failed > 0 || global_errors_ > 0) return 1;
+  return missed ? 2 : 0;
 }
 
 }  // namespace tb

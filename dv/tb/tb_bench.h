@@ -38,10 +38,13 @@ constexpr uint32_t REG_IRQ_ENABLE    = 0x0014;
 constexpr uint32_t REG_STRAY_COUNT   = 0x0018;
 constexpr uint32_t REG_STALL_PASSES  = 0x0030;
 constexpr uint32_t REG_LOAD_TIMEOUT  = 0x0034;
+constexpr uint32_t REG_SCHED_CTRL    = 0x0038;
+constexpr uint32_t REG_SCHED_STATUS  = 0x003C;
 constexpr uint32_t REG_ABORT         = 0x0040;
 constexpr uint32_t REG_ABORT_STATUS  = 0x0044;
 constexpr uint32_t REG_PERF_CTRL     = 0x0800;
 constexpr uint32_t REG_PERF_CYCLES   = 0x0804;
+constexpr uint32_t REG_PERF_HELD     = 0x0824;
 constexpr uint32_t REG_PERF_CHARGED  = 0x0840;
 constexpr uint32_t REG_QUEUE_DEFICIT = 0x0880;
 constexpr uint32_t REG_QUEUE_CFG     = 0x0100;
@@ -119,6 +122,11 @@ constexpr uint64_t SNAPSHOT_SLACK = 16;
 // Directed latency cases: cycles from a latency job's first beat to the first
 // pick that may take its chase
 constexpr uint64_t BOUNDARY_SLACK = 8;
+
+// Reserve toggle: SCHED_STATUS poll period, and BUCKET_LEVEL retry period
+// while a latency job waits for a pass of tokens
+constexpr uint64_t STATUS_POLL  = 32;
+constexpr uint64_t TOKENS_RETRY = 64;
 
 // Targets of the requirements
 constexpr double TARGET_ISSUE_TWO = 0.90;
@@ -206,6 +214,14 @@ struct Options {
   int latency_phase_step  = 0;
   bool latency_boundary   = false;
   std::vector<int> queue_sense;
+
+  // reserve control, share assertion and latency release
+  int reserve             = -1;
+  uint64_t reserve_toggle = 0;
+  int share_min_weight    = 1;
+  int latency_sweep_step  = 0;
+  int latency_sweep_span  = 0;
+  bool latency_tokens     = false;
 };
 
 bool parse_options(int argc, char** argv, Options& options, std::string& error);
@@ -322,6 +338,7 @@ struct Snapshot {
   uint64_t cycle = 0;
   bool valid     = false;
   std::array<uint32_t, PERF_WORDS> perf{};
+  uint32_t held = 0;
   std::array<uint32_t, MAX_QUEUES> charged{};
   std::array<int32_t, MAX_QUEUES> deficit{};
 
@@ -340,10 +357,13 @@ struct ShareCell {
 };
 
 struct ShareWindow {
-  uint64_t start  = 0;
-  uint64_t cycles = 0;
-  uint32_t slots  = 0;
-  bool mixed      = false;
+  uint64_t start    = 0;
+  uint64_t cycles   = 0;
+  uint32_t slots    = 0;
+  uint32_t occ2     = 0;
+  uint32_t occ2_iss = 0;
+  uint32_t held     = 0;
+  bool mixed        = false;
   std::array<bool, MAX_QUEUES> backlogged{};
   std::array<ShareCell, MAX_QUEUES> cells{};
 };
@@ -429,7 +449,13 @@ class Bench {
   void report_perf();
   void report_share();
   void report_targets();
+  void report_waits();
   void target_line(const char* text, bool met);
+
+  // reserve control and latency release
+  void reserve_step();
+  void tokens_step();
+  void report_reserve();
 
   // scheduling trace and directed latency cases
   void watch_schedule();
@@ -578,6 +604,34 @@ class Bench {
   std::array<bool, MAX_QUEUES> possible_any_{};
   std::vector<ShareWindow> windows_;
   int targets_missed_ = 0;
+  bool held_missing_  = false;
+
+  // wait of each queue's head for a context
+  std::array<uint64_t, MAX_QUEUES> last_request_{};
+  std::array<uint64_t, MAX_QUEUES> longest_wait_{};
+  std::array<int, MAX_QUEUES> longest_wait_job_{};
+  std::array<uint64_t, MAX_QUEUES> wait_sum_{};
+  std::array<int, MAX_QUEUES> wait_count_{};
+
+  // reserve control bit as last written, and the directed toggle
+  enum class ToggleState { OFF, WAIT_BULK, SETTING, POLL, SHOWN };
+  bool reserve_bit_           = true;
+  uint64_t reserve_set_at_    = 0;
+  ToggleState toggle_         = ToggleState::OFF;
+  uint64_t toggle_since_      = 0;
+  uint64_t top_free_since_    = 0;
+  uint64_t status_shown_at_   = 0;
+  uint64_t next_status_poll_  = 0;
+  bool status_busy_           = false;
+  int status_zero_reads_      = 0;
+  int status_one_reads_       = 0;
+  int bulk_after_set_         = 0;
+  int top_bulk_jobs_          = 0;
+
+  // latency jobs released once the bucket holds a pass
+  std::array<bool, MAX_QUEUES> tokens_ok_{};
+  bool tokens_busy_ = false;
+  int sweep_index_  = 0;
 
   // scheduling trace, from the harness and a few public RTL registers
   struct QueueTrace {

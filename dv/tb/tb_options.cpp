@@ -206,6 +206,8 @@ bool schedule_flag(const std::string& name, Options& options) {
   } else if (name == "--latency-boundary") {
     options.latency_boundary = true;
     options.perf             = true;
+  } else if (name == "--latency-tokens") {
+    options.latency_tokens = true;
   } else {
     return false;
   }
@@ -227,6 +229,17 @@ bool schedule_option(const std::string& name, const std::string& value, Options&
   } else if (name == "--latency-phase") {
     ok = to_long(value, number) && number >= 1 && number <= 1000;
     options.latency_phase_step = static_cast<int>(number);
+  } else if (name == "--latency-sweep") {
+    ok = parse_range(value, options.latency_sweep_step, options.latency_sweep_span);
+  } else if (name == "--reserve") {
+    ok              = value == "0" || value == "1";
+    options.reserve = value == "1" ? 1 : 0;
+  } else if (name == "--reserve-toggle") {
+    ok = to_long(value, number) && number >= 1 && number <= 10000000;
+    options.reserve_toggle = static_cast<uint64_t>(number);
+  } else if (name == "--share-min-weight") {
+    ok = to_long(value, number) && number >= 1 && number <= 255;
+    options.share_min_weight = static_cast<int>(number);
   } else {
     return false;
   }
@@ -336,7 +349,19 @@ void print_usage() {
       "                          start (k counts the jobs), sweeping the arrival phase\n"
       "  --latency-boundary      a latency job's pass 0 must be the first pass started\n"
       "                          after its first beat, and bank S must hold a bulk context\n"
-      "                          at some of those starts\n");
+      "                          at some of those starts\n"
+      "  --latency-sweep S:N     release the k-th latency job MIN + (S x k mod N) cycles after\n"
+      "                          the previous one finished (MIN from --latency-gap)\n"
+      "  --latency-tokens        release a latency job only once BUCKET_LEVEL holds one pass\n"
+      "                          of its code\n"
+      "reserve and share assertion:\n"
+      "  --reserve 0|1           SCHED_CTRL reserve bit, written before any queue is enabled\n"
+      "                          (default leaves the reset value, 1)\n"
+      "  --reserve-toggle N      reserve cleared at start and set again N cycles after a bulk\n"
+      "                          job takes the highest context. Latency queues wait until\n"
+      "                          SCHED_STATUS bit 0 reads 1\n"
+      "  --share-min-weight W    share target asserted for queues of weight W and up, lighter\n"
+      "                          queues reported only (default 1)\n");
 }
 
 bool parse_options(int argc, char** argv, Options& options, std::string& error) {
@@ -580,9 +605,28 @@ bool parse_options(int argc, char** argv, Options& options, std::string& error) 
     error = "--latency-pause, --latency-phase and --latency-boundary need --latency-queues";
     return false;
   }
-  if (options.latency_phase_step > 0 && options.latency_gap_max == 0) {
-    error = "--latency-phase needs --latency-gap for the least wait between latency jobs";
+  if ((options.latency_phase_step > 0 || options.latency_sweep_step > 0) &&
+      options.latency_gap_max == 0) {
+    error = "--latency-phase and --latency-sweep need --latency-gap for the least wait between "
+            "latency jobs";
     return false;
+  }
+  if (options.latency_phase_step > 0 && options.latency_sweep_step > 0) {
+    error = "--latency-phase and --latency-sweep do not mix";
+    return false;
+  }
+  if (options.latency_tokens && (options.latency_queues.empty() || options.bucket_depth < 0)) {
+    error = "--latency-tokens needs --latency-queues and --bucket-depth";
+    return false;
+  }
+  if (options.reserve_toggle > 0) {
+    if (options.reserve == 1 || options.latency_queues.empty() || options.periphery ||
+        options.reg_checks || !options.reset_at.empty()) {
+      error = "--reserve-toggle clears the reserve itself, needs --latency-queues, and does not "
+              "mix with --reserve 1, --periphery, --reg-checks or --reset-at";
+      return false;
+    }
+    options.reserve = 0;
   }
   if (options.error_free) options.rber = 0.0;
   return true;

@@ -64,6 +64,22 @@ void Bench::request_snapshot() {
     };
     background_.push_back(std::move(read));
   }
+  {
+    BackgroundAccess held;
+    held.addr = REG_PERF_HELD;
+    // A design without PERF_HELD answers PSLVERR. That is reported and only
+    // fails runs that program the reserve, which comes with the counter.
+    held.done = [this](const ApbResult& result) {
+      const bool missing     = result.error && options_.reserve < 0;
+      snapshot_error_        = snapshot_error_ || (result.error && !missing) || result.waits != 0;
+      pending_snapshot_.held = missing ? 0 : result.rdata;
+      if (missing && !held_missing_) {
+        std::printf("qld_sim: PERF_HELD answers PSLVERR, held passes read as 0\n");
+      }
+      held_missing_ = held_missing_ || missing;
+    };
+    background_.push_back(std::move(held));
+  }
   for (int q = 0; q < build_.num_queues; ++q) {
     BackgroundAccess charged;
     charged.addr = REG_PERF_CHARGED + 4 * static_cast<uint32_t>(q);
@@ -81,17 +97,23 @@ void Bench::request_snapshot() {
     };
     background_.push_back(std::move(deficit));
   }
-  // the live bucket level never passes the programmed depth
+  // The live bucket level never passes the programmed depth. It may be in
+  // debt by at most the capped passes of one latency job.
   if (options_.bucket_depth >= 0) {
     BackgroundAccess level;
     level.addr = REG_BUCKET_LEVEL;
     level.done = [this](const ApbResult& result) {
       snapshot_error_ = snapshot_error_ || result.error || result.waits != 0;
-      if (!result.error && (result.rdata >> 16 != 0 ||
-                            result.rdata > static_cast<uint32_t>(options_.bucket_depth))) {
+      const int32_t tokens = static_cast<int32_t>(result.rdata);
+      int debt             = 0;
+      for (int q = 0; q < options_.queues; ++q) {
+        if (!is_latency(q)) continue;
+        for (int slots : code_slots_) debt = std::max(debt, (queue_cap(q) + 1) * slots);
+      }
+      if (!result.error && (tokens > options_.bucket_depth || tokens < -debt)) {
         char text[120];
-        std::snprintf(text, sizeof text, "BUCKET_LEVEL reads %u, BUCKET_DEPTH is %d",
-                      result.rdata, options_.bucket_depth);
+        std::snprintf(text, sizeof text, "BUCKET_LEVEL reads %d, BUCKET_DEPTH is %d", tokens,
+                      options_.bucket_depth);
         fail(nullptr, text);
       }
     };
@@ -188,8 +210,11 @@ void Bench::track_backlog() {
 
 void Bench::close_window(const Snapshot& from, const Snapshot& to) {
   ShareWindow window;
-  window.start  = from.cycle;
-  window.cycles = to.cycle - from.cycle;
+  window.start    = from.cycle;
+  window.cycles   = to.cycle - from.cycle;
+  window.occ2     = to.perf[OCC2] - from.perf[OCC2];
+  window.occ2_iss = to.perf[OCC2_ISS] - from.perf[OCC2_ISS];
+  window.held     = to.held - from.held;
   double weight_sum = 0.0;
   for (int q = 0; q < build_.num_queues; ++q) {
     const uint32_t charged = to.charged[q] - from.charged[q];
@@ -218,16 +243,17 @@ void Bench::close_window(const Snapshot& from, const Snapshot& to) {
 void Bench::report_share() {
   if (options_.share_window == 0) return;
   std::printf("qld_sim: fair share per %llu-cycle window, each backlogged queue's share of the\n"
-              "qld_sim: charged slots against its weight share, as the error in percent\n",
+              "qld_sim: charged slots against its weight share, as the error in percent, with\n"
+              "qld_sim: the issue rate while two or more contexts are occupied and the held passes\n",
               static_cast<unsigned long long>(options_.share_window));
-  std::string line = "qld_sim: window      start  cycles   slots";
+  std::string line = "qld_sim: window      start  cycles   slots   iss2  held";
   for (int q = 0; q < options_.queues; ++q) {
     char cell[16];
     std::snprintf(cell, sizeof cell, "  q%-4d", q);
     line += cell;
   }
   std::printf("%s\n", line.c_str());
-  line = "qld_sim:                              weight";
+  line = "qld_sim:                                          weight";
   for (int q = 0; q < options_.queues; ++q) {
     char cell[16];
     std::snprintf(cell, sizeof cell, " %6d", options_.weights[q]);
@@ -235,22 +261,41 @@ void Bench::report_share() {
   }
   std::printf("%s\n", line.c_str());
 
-  int measured = 0;
-  double worst = -1.0;
-  int worst_q  = -1;
-  int worst_w  = -1;
+  int measured       = 0;
+  int rated          = 0;
+  double worst       = -1.0;
+  int worst_q        = -1;
+  int worst_w        = -1;
+  double worst_rate  = 2.0;
+  int worst_rate_w   = -1;
+  double light_worst = -1.0;
+  int light_q        = -1;
   std::array<double, MAX_QUEUES> queue_worst;
   queue_worst.fill(-1.0);
   for (size_t w = 0; w < windows_.size(); ++w) {
     const ShareWindow& window = windows_[w];
     int backlogged            = 0;
     for (int q = 0; q < options_.queues; ++q) backlogged += window.backlogged[q];
-    char head[80];
+    const bool short_window = window.cycles + SNAPSHOT_SLACK < options_.share_window;
+    char head[120];
     std::snprintf(head, sizeof head, "qld_sim: %6zu %10llu %7llu %7u", w,
                   static_cast<unsigned long long>(window.start),
                   static_cast<unsigned long long>(window.cycles), window.slots);
     line = head;
-    const bool short_window = window.cycles + SNAPSHOT_SLACK < options_.share_window;
+    if (window.occ2 > 0) {
+      const double rate = ratio(window.occ2_iss, window.occ2);
+      std::snprintf(head, sizeof head, " %5.1f%% %5u", 100.0 * rate, window.held);
+      if (!short_window) {
+        ++rated;
+        if (rate < worst_rate) {
+          worst_rate   = rate;
+          worst_rate_w = static_cast<int>(w);
+        }
+      }
+    } else {
+      std::snprintf(head, sizeof head, "      - %5u", window.held);
+    }
+    line += head;
     if (short_window || window.mixed || backlogged < 2 || window.slots == 0) {
       line += short_window   ? "  short, not measured"
               : window.mixed ? "  backlog changed, not measured"
@@ -267,7 +312,12 @@ void Bench::report_share() {
         const double error = 100.0 * (window.cells[q].share / window.cells[q].owed - 1.0);
         std::snprintf(cell, sizeof cell, " %+6.1f", error);
         queue_worst[q] = std::max(queue_worst[q], std::fabs(error));
-        if (std::fabs(error) > worst) {
+        if (options_.weights[q] < options_.share_min_weight) {
+          if (std::fabs(error) > light_worst) {
+            light_worst = std::fabs(error);
+            light_q     = q;
+          }
+        } else if (std::fabs(error) > worst) {
           worst   = std::fabs(error);
           worst_q = q;
           worst_w = static_cast<int>(w);
@@ -278,15 +328,26 @@ void Bench::report_share() {
     std::printf("%s\n", line.c_str());
   }
 
+  // issue rate with two or more contexts occupied, in every full window
   char text[240];
-  if (measured == 0) {
+  if (rated > 0) {
+    const bool met = worst_rate >= TARGET_ISSUE_TWO;
+    std::snprintf(text, sizeof text,
+                  "target issue-two-window(%s): measured worst %.1f%% (window %d, %d windows), "
+                  "target %.1f%%, %s",
+                  options_.name.c_str(), 100.0 * worst_rate, worst_rate_w, rated,
+                  100.0 * TARGET_ISSUE_TWO, verdict(met));
+    target_line(text, met);
+  }
+
+  if (measured == 0 || worst_q < 0) {
     fail(nullptr, "fair share: no window had a steady backlog of two or more queues");
     std::snprintf(text, sizeof text, "target share(%s): not measured, target %.0f%%, missed",
                   options_.name.c_str(), 100.0 * TARGET_SHARE);
     target_line(text, false);
     return;
   }
-  line = "qld_sim: worst error per queue     ";
+  line = "qld_sim: worst error per queue                  ";
   for (int q = 0; q < options_.queues; ++q) {
     char cell[16];
     if (queue_worst[q] < 0.0) {
@@ -297,13 +358,43 @@ void Bench::report_share() {
     line += cell;
   }
   std::printf("%s\n", line.c_str());
+  if (light_q >= 0) {
+    std::printf("qld_sim: queues of weight below %d reported, not asserted: worst %.1f%% (queue "
+                "%d, weight %d)\n",
+                options_.share_min_weight, light_worst, light_q, options_.weights[light_q]);
+  }
   const bool met = worst <= 100.0 * TARGET_SHARE;
   std::snprintf(text, sizeof text,
                 "target share(%s): measured worst %.1f%% (queue %d, weight %d, window %d, %d "
-                "windows), target %.0f%%, %s",
+                "windows%s), target %.0f%%, %s",
                 options_.name.c_str(), worst, worst_q, options_.weights[worst_q], worst_w, measured,
-                100.0 * TARGET_SHARE, verdict(met));
+                options_.share_min_weight > 1 ? ", heavier queues" : "", 100.0 * TARGET_SHARE,
+                verdict(met));
   target_line(text, met);
+}
+
+// Wait of a queue's head for a context: from the later of the descriptor's
+// acceptance, its queue's enable and the previous sense request of its queue,
+// to its own sense request
+void Bench::report_waits() {
+  if (!options_.perf) return;
+  std::string line = "qld_sim: longest wait for a context per queue, cycles";
+  for (int q = 0; q < options_.queues; ++q) {
+    char cell[24];
+    std::snprintf(cell, sizeof cell, " q%d:%llu", q,
+                  static_cast<unsigned long long>(longest_wait_[q]));
+    line += cell;
+  }
+  std::printf("%s\n", line.c_str());
+  line = "qld_sim: mean wait for a context per queue, cycles   ";
+  for (int q = 0; q < options_.queues; ++q) {
+    char cell[24];
+    const double mean = wait_count_[q] > 0 ? static_cast<double>(wait_sum_[q]) / wait_count_[q]
+                                           : 0.0;
+    std::snprintf(cell, sizeof cell, " q%d:%.0f", q, mean);
+    line += cell;
+  }
+  std::printf("%s\n", line.c_str());
 }
 
 // -----------------------------------------------------------------------------
