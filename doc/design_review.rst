@@ -8,7 +8,8 @@ Design Review Results
 The plan was reviewed before design work by working concrete cases through it.
 Every fault that was shown with a failing case is listed in Table 1 with its
 fix and the test or run that covers it. Rows 11 to 15 come from a second
-reading of the plan, and rows from 16 on from the review of any-row lanes. A
+reading of the plan, rows 16 to 19 from the review of any-row lanes, and rows
+20 to 24 from the review of held passes and context turns. A
 row whose cover is not yet built says so.
 
 .. table:: Table 1. Review findings
@@ -100,4 +101,33 @@ row whose cover is not yet built says so.
         half rate and never sees 32 bubbles in a row              first, and the latency bound assumes it         top-latency-interleave-soft (SOFT3 bulk
                                                                   (interface specification, sections 8.3 and      loads), issue rate measured
                                                                   8.5)
+   20   The reserve follows queue class. With no        High      SCHED_CTRL bit 0 asks for the reserve and is    top-latency-toggle, make target-latency-
+        latency queue, four bulk SOFT3 jobs at cap 60             set at reset. Clearing it lets bulk jobs use    toggle (reserve cleared and set again
+        hold every context. Firmware then makes a                 every context. Setting it again stops bulk      under four bulk SOFT3 jobs, status bit
+        queue latency class and submits a hard job,               admissions to the highest context, and          rise, no bulk admission to the highest
+        which waits about 35,000 cycles for the                   SCHED_STATUS bit 0 shows when the reserve is    context after the set, latency bound
+        reserved context against a bound of 1,680                 in effect. The bound holds for jobs accepted    asserted)
+                                                                  while that bit reads 1
+   21   Heavier queues keeping their contexts leaves    High      A queue keeps its context for its next job      top-share-team, make target-share-team
+        the twelve weight-1 queues of the team's run              only while it is owed more per unit of weight   (every job completes, the longest wait
+        with none on four contexts, so their jobs                 than every queue waiting without one.           for a context reported per queue), top-
+        never complete. Admitting first a queue whose             Otherwise the waiting queue owed the most       share-four-reserve, make target-share-
+        job just ended keeps the weight-2 queue of                takes it                                        four (every queue within 10%)
+        4:2:1:1 on three contexts ahead of a waiting
+        weight-1 queue for ever
+   22   Rounds begin only when no backlogged queue has  High      A round begins when no queue that holds a       top-share-four-reserve, make target-
+        a positive deficit, but a queue waiting                   context has a positive deficit. A waiting       share-four (every queue within 10% in
+        without a context cannot be charged. Rounds               queue keeps gaining credit up to about one job  every window, --share-trace prints the
+        stop, and the three queues with contexts share                                                            rounds and forfeits of each window)
+        passes by raw deficit, one each in turn (q0
+        gets 33% against 50%)
+   23   Turns that strictly alternate between two       Medium    The next turn goes to the larger deficit, so    top-share-four-reserve, make target-
+        weight-1 queues give +15% and -14% when one               uneven jobs even out at the next turn           share-four at RBER 4e-3, where the
+        queue's jobs take 10 passes and the other's 7                                                             iteration counts of the jobs spread
+        or 8
+   24   With BUCKET_DEPTH of one pass, a latency job    High      A latency job that starts pass 0 with priority  top-latency-shallow, make target-
+        loses priority after pass 0 and runs one pass             keeps it to its end. The bucket may go into     latency-hard-shallow and target-latency-
+        in two, so 7 iterations take about 2,511                  debt down to minus the job's capped passes      soft-shallow (BUCKET_DEPTH 144, bound
+        cycles against 1,680                                      (BUCKET_LEVEL is signed) and gives priority     asserted). The bulk share under a stream
+                                                                  again only once it holds a pass                 of latency jobs is not measured
    ===  ==============================================  ========  ==============================================  ========================================
