@@ -56,6 +56,7 @@ module qld_sched
     /* verilator lint_off UNUSEDSIGNAL */
     input  slot_meta_t   slot_i,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  logic         give_up_i,
     input  logic         abandon_valid_i,
     input  tag_t         abandon_tag_i,
     input  logic         pass_result_valid_i,
@@ -183,14 +184,14 @@ module qld_sched
   assign load_failed = (load_end_reason_i != REASON_NONE);
 
   // A chased pass keeps its context LOADING, so a running chase counts as
-  // live state for the bank moves until it is abandoned
+  // live state for the bank moves until it is given up
   for (genvar c = 0; c < NUM_CTX; c++) begin : g_decode
     assign is_free[c] = (ctx_q[c].state == CTX_FREE);
     assign is_loading[c] = (ctx_q[c].state == CTX_LOADING);
     assign is_ready[c] = (ctx_q[c].state == CTX_READY);
     assign is_decoding[c] = (ctx_q[c].state == CTX_DECODING);
     assign is_done[c] = (ctx_q[c].state == CTX_DONE);
-    assign alive[c] = is_decoding[c] || chase_q[c];
+    assign alive[c] = is_decoding[c] || (chase_q[c] && !give_up_i);
     assign result_hit[c]  = pass_result_valid_i && (pass_result_i.tag == ctx_q[c].tag)
                             && inflight_q[c];
     // A chased pass can finish before its load ends only when the load failed
@@ -512,8 +513,9 @@ module qld_sched
   logic [NUM_CTX-1:0] cand;
   logic [NUM_CTX-1:0] held;
   logic               s_free_for_take;
+  logic               latency_first;
 
-  assign s_free_for_take = !drain_q && !rest_q && !take_pend_q;
+  assign s_free_for_take = !drain_q && !take_pend_q && (!rest_q || latency_first);
 
   for (genvar c = 0; c < NUM_CTX; c++) begin : g_cand
     logic b_is_this;
@@ -535,8 +537,9 @@ module qld_sched
 
   // A latency-class context with tokens for a pass keeps the pipeline until
   // its decision, so it runs again after the self-loop turnaround instead of
-  // waiting for a whole pass of another context
-  assign held      = urgent & inflight_q & ~discard_q;
+  // waiting for a whole pass of another context. A chase given up in this
+  // cycle holds nothing, so the next pass follows its closing slot at once.
+  assign held      = urgent & inflight_q & ~discard_q & ~(chase_q &{NUM_CTX{give_up_i}});
   assign cand      = (held != '0) ? (cand_all & held) : cand_all;
 
   // ---------------------------------------------------------------------------
@@ -610,12 +613,13 @@ module qld_sched
   logic                    stage_ok;
   tag_t                    stage_tag;
 
-  // Nothing is staged while a latency-class pass 0 waits with tokens. Its pass
-  // goes first at the next boundary and needs S free to take B, and a restore
-  // started now could still run at that boundary and hold it off a whole pass.
-  logic                    latency_first;
-
-  assign latency_first = |(urgent & (is_loading | is_ready) & ~inflight_q);
+  // Nothing is staged while a latency-class pass 0 waits with tokens, and a
+  // restore begun before it is cancelled. Its pass goes first at the next
+  // boundary and needs S free to take B, and a restore still running there
+  // would hold it off a whole pass. A load that paused a chase until it was
+  // given up stops nothing, because that pass 0 can start only once the load
+  // is complete, and the bulk contexts keep S busy meanwhile.
+  assign latency_first = |(urgent & ((is_loading & ~gave_up_q) | is_ready) & ~inflight_q);
 
   for (genvar c = 0; c < NUM_CTX; c++) begin : g_stage
     assign stage_cand[c] = is_decoding[c] && !inflight_q[c] && !latency_first
@@ -699,6 +703,7 @@ module qld_sched
       .admit_i           (adm_pend_q),
       .admit_ctx_i       (adm_ctx_q),
       .stage_ok_i        (stage_ok),
+      .restore_stop_i    (latency_first),
       .stage_tag_i       (stage_tag),
       .quiet_i           (quiet),
       .b_valid_o         (b_valid_q),

@@ -29,6 +29,7 @@ module qld_sched_bank
     input logic  [CTX_W-1:0] admit_ctx_i,
     input logic              stage_ok_i,
     input tag_t              stage_tag_i,
+    input logic              restore_stop_i,
     input logic              quiet_i,
 
     // Bank state
@@ -222,6 +223,11 @@ module qld_sched_bank
       end
     end
 
+    // A latency pass 0 is waiting for S
+    if (restore_stop_i && rest_q && !restore_done_i) begin
+      cancel_restore_d = 1'b1;
+    end
+
     if (cancel_drain_d) begin
       drain_d = 1'b0;
     end
@@ -322,10 +328,14 @@ module qld_sched_bank
   // ---------------------------------------------------------------------------
   // Checks
   // ---------------------------------------------------------------------------
+  logic rest_busy;
+
+  assign rest_busy = rest_q && !cancel_restore_d && !restore_done_i;
+
   `QLD_ASSERT(a_loaded_expected, s_loaded_i |-> take_pend_q && s_loaded_tag_i == take_tag_q)
   `QLD_ASSERT(a_drain_expected, drain_done_i |-> drain_q || cancel_drain_q)
   `QLD_ASSERT(a_restore_expected, restore_done_i |-> rest_q || cancel_restore_q)
-  `QLD_ASSERT(a_take_s_free, fire_i && fire_take_b_i |-> !drain_q && !rest_q && !take_pend_q)
+  `QLD_ASSERT(a_take_s_free, fire_i && fire_take_b_i |-> !drain_q && !take_pend_q && !rest_busy)
   `QLD_ASSERT(a_fsrc_s_clean,
               fire_i && fire_f_src_i == FSRC_S |-> hold_q && hold_tag_q == fire_tag_i)
   `QLD_ASSERT(a_restore_not_drain, restore_go |-> !(drain_q && drain_tag_q == stage_tag_i))
@@ -344,5 +354,6 @@ module qld_sched_bank
   `QLD_COVER(c_cancel_restore, s_cancel_restore_o)
   `QLD_COVER(c_cancel_drain_keep_restore, s_cancel_drain_o && rest_q)
   `QLD_COVER(c_cancel_restore_keep_drain, s_cancel_restore_o && drain_q)
+  `QLD_COVER(c_restore_stopped, restore_stop_i && rest_q && !restore_done_i)
 
 endmodule

@@ -45,7 +45,8 @@ module qld_seq
     // Issued slot
     output slot_meta_t slot_o,
 
-    // A chased pass given up, with the closing slot on slot_o
+    // A chased pass given up in this cycle, then with the closing slot on slot_o
+    output logic give_up_o,
     output logic abandon_valid_o,
     output tag_t abandon_tag_o
 );
@@ -371,6 +372,7 @@ module qld_seq
   // returns to the pick of qld_sched in one cycle. qld_sched makes no pick in
   // a start cycle, and a pass of one slot is followed by one idle cycle.
   assign seq_ready_next_o = !active_q || run_end;
+  assign give_up_o = run_give_up;
 
   // ---------------------------------------------------------------------------
   // Slot issue
@@ -497,6 +499,7 @@ module qld_seq
   `QLD_ASSERT_KNOWN(a_slot_valid_known, slot_o.valid)
   `QLD_ASSERT_KNOWN(a_f_load_known, f_load_o)
   `QLD_ASSERT_KNOWN(a_abandon_known, abandon_valid_o)
+  `QLD_ASSERT_KNOWN(a_give_up_known, give_up_o)
   `QLD_COVER(c_back_to_back, slot_q.valid && slot_q.pass_last && start)
   `QLD_COVER(c_ctab_wait, ctab_req_i && !ctab_gnt_o)
   `QLD_COVER(c_chase_bubble, chase_bubble)

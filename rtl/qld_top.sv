@@ -101,6 +101,7 @@ module qld_top
   pass_cmd_t                                                 pass_cmd;
   logic                                                      seq_ready;
   logic                                                      seq_ready_next;
+  logic                                                      give_up;
   logic                                                      abandon_valid;
   tag_t                                                      abandon_tag;
   logic                                                      f_load;
@@ -272,6 +273,7 @@ module qld_top
       .seq_ready_i        (seq_ready),
       .seq_ready_next_i   (seq_ready_next),
       .slot_i             (slot),
+      .give_up_i          (give_up),
       .abandon_valid_i    (abandon_valid),
       .abandon_tag_i      (abandon_tag),
       .pass_result_valid_i(pass_result_valid),
@@ -355,6 +357,7 @@ module qld_top
       .f_load_o        (f_load),
       .f_src_o         (f_src),
       .slot_o          (slot),
+      .give_up_o       (give_up),
       .abandon_valid_o (abandon_valid),
       .abandon_tag_o   (abandon_tag)
   );

@@ -108,6 +108,7 @@ module sched_bench
   logic                                         seq_ready;
   logic                                         seq_ready_next;
   slot_meta_t                                   slot;
+  logic                                         give_up_now;
   logic                                         abandon_valid;
   tag_t                                         abandon_tag;
   logic                                         result_valid;
@@ -163,6 +164,7 @@ module sched_bench
       .seq_ready_i        (seq_ready),
       .seq_ready_next_i   (seq_ready_next),
       .slot_i             (slot),
+      .give_up_i          (give_up_now),
       .abandon_valid_i    (abandon_valid),
       .abandon_tag_i      (abandon_tag),
       .pass_result_valid_i(result_valid),
@@ -666,6 +668,7 @@ module sched_bench
     seq_ready      = 1'b1;
     seq_ready_next = 1'b1;
     slot           = '0;
+    give_up_now    = 1'b0;
     abandon_valid  = 1'b0;
     abandon_tag    = '0;
     result_valid   = 1'b0;
@@ -1187,6 +1190,7 @@ module sched_bench
     end
 
     seq_ready_next = !(sq_active && !pass_end);
+    give_up_now    = give_up;
     slot           = sq_slot;
     abandon_valid  = sq_abandon;
     abandon_tag    = sq_abandon_tag;
@@ -1199,6 +1203,7 @@ module sched_bench
       jobs[job].gave_up = 1'b1;
       jobs[job].next_pass = 0;
       void_pending[tag.ctx] = 1'b1;
+      hist_held[h][tag.ctx] = 1'b0;
     end
 
     if (start) begin

@@ -70,6 +70,7 @@ module tb_seq;
   logic                                               f_load;
   fsrc_e                                              f_src;
   slot_meta_t                                         slot;
+  logic                                               give_up;
   logic                                               abandon_valid;
   tag_t                                               abandon_tag;
 
@@ -111,6 +112,7 @@ module tb_seq;
       .f_load_o        (f_load),
       .f_src_o         (f_src),
       .slot_o          (slot),
+      .give_up_o       (give_up),
       .abandon_valid_o (abandon_valid),
       .abandon_tag_o   (abandon_tag)
   );
@@ -554,6 +556,7 @@ module tb_seq;
       report(f_load === (pass_start && pass_cmd.f_src != FSRC_NONE), now, "f_load_o");
       report(f_src === (pass_start ? pass_cmd.f_src : FSRC_NONE), now, "f_src_o");
       reference_step(now);
+      report(give_up === expected_abandon, now, "give_up_o");
       // A pass starting in this cycle is not seen on seq_ready_next_o
       report(seq_ready_next === (!ref_active || (pass_start && seq_ready)), now,
              "seq_ready_next_o");
