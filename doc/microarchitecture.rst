@@ -17,8 +17,9 @@ circulants, one per lane. Table 1 lists the units.
    ================  ==============================================================
    qld_intake        APB4 registers, descriptor queues, LLR tables, code-slot
                      configuration, code-table access
-   qld_sched         Context table, admission, sense requests, pass picks, chasing,
-                     termination, load ends, queue abort, code slots in use
+   qld_sched         Context table, pass picks, chasing, termination, load ends,
+                     queue abort, code slots in use
+   qld_admit         Admission picks, record-only admissions, sense requests
    qld_sched_bank    Owner of bank B, bank S states, saved flags, restore starts and
                      transfer cancels
    qld_sched_stall   Stall stop state of every context

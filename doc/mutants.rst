@@ -164,7 +164,8 @@ the commit at which their text was gone.
 Six further rows (m04, m13, m16, m17, m26 and m30) differ from the RTL of
 e4da1a7 only in blank space, so they stay in the table. Row m28 now matches
 three lines of qld_sched.sv, and its line number names the admission default
-it was drawn on.
+it was drawn on. Rows m11 and m25 were drawn on qld_sched.sv and moved with
+their unchanged lines when admission was split out into qld_admit.sv.
 
 3. Runs
 =======

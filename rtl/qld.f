@@ -7,6 +7,7 @@ rtl/qld_intake.sv
 rtl/qld_share.sv
 rtl/qld_sched_bank.sv
 rtl/qld_sched_stall.sv
+rtl/qld_admit.sv
 rtl/qld_sched.sv
 rtl/qld_llrmap.sv
 rtl/qld_seq.sv

@@ -242,6 +242,18 @@ package qld_pkg;
     logic [COUNT_W-1:0] syn_weight;
   } ctx_info_t;
 
+  // Admission of a queue head, valid for one cycle
+  typedef struct packed {
+    logic             valid;
+    logic [CTX_W-1:0] ctx;
+    tag_t             tag;
+    logic             latency;
+    logic             record;
+    reason_e          reason;
+    logic [SEQ_W-1:0] seq;
+    desc_t            desc;
+  } admit_t;
+
   // ---------------------------------------------------------------------------
   // Stream side bands and records
   // ---------------------------------------------------------------------------

@@ -88,30 +88,10 @@ module qld_sched
   // ---------------------------------------------------------------------------
   // Constants and helpers
   // ---------------------------------------------------------------------------
-  localparam int unsigned RESERVED = NUM_CTX - 1;
-
   typedef struct packed {
     logic             found;
     logic [CTX_W-1:0] index;
   } ctx_pick_t;
-
-  typedef struct packed {
-    logic               found;
-    logic [QUEUE_W-1:0] index;
-  } queue_pick_t;
-
-  // Lowest free context
-  function automatic ctx_pick_t first_free(input logic [NUM_CTX-1:0] free);
-    ctx_pick_t pick;
-    pick = '0;
-    for (int c = NUM_CTX - 1; c >= 0; c--) begin
-      if (free[c]) begin
-        pick.found = 1'b1;
-        pick.index = CTX_W'(c);
-      end
-    end
-    return pick;
-  endfunction
 
   // ---------------------------------------------------------------------------
   // State
@@ -213,13 +193,14 @@ module qld_sched
   // ---------------------------------------------------------------------------
   // A context is occupied from the first slot of its first pass to its
   // final decision. A chased pass that is given up does not count.
-  logic [   NUM_CTX-1:0]                 first_slot;
-  logic [   NUM_CTX-1:0]                 occupied_now;
-  logic [   NUM_CTX-1:0][   NUM_CTX-1:0] ctx_ahead;
-  logic [NUM_QUEUES-1:0][NUM_QUEUES-1:0] queue_ahead;
-  logic [   NUM_CTX-1:0]                 urgent;
-  logic [     CTX_W-1:0]                 pass_last_q;
-  logic [   QUEUE_W-1:0]                 adm_last_q;
+  logic   [   NUM_CTX-1:0]                 first_slot;
+  logic   [   NUM_CTX-1:0]                 occupied_now;
+  logic   [   NUM_CTX-1:0][   NUM_CTX-1:0] ctx_ahead;
+  logic   [NUM_QUEUES-1:0][NUM_QUEUES-1:0] queue_ahead;
+  logic   [   NUM_CTX-1:0]                 urgent;
+  logic   [     CTX_W-1:0]                 pass_last_q;
+  logic   [   QUEUE_W-1:0]                 adm_last;
+  admit_t                                  admission;
 
   for (genvar c = 0; c < NUM_CTX; c++) begin : g_occupied
     assign first_slot[c] = slot_i.valid && slot_i.pass_first && (slot_i.pass == '0)
@@ -242,7 +223,7 @@ module qld_sched
       .slot_i         (slot_i),
       .occupied_i     (occupied_now),
       .pass_last_i    (pass_last_q),
-      .adm_last_i     (adm_last_q),
+      .adm_last_i     (adm_last),
       .ctx_ahead_o    (ctx_ahead),
       .queue_ahead_o  (queue_ahead),
       .ctx_urgent_o   (urgent),
@@ -268,19 +249,6 @@ module qld_sched
     return win;
   endfunction
 
-  function automatic logic [NUM_QUEUES-1:0] queue_wins(input logic [NUM_QUEUES-1:0] cand);
-    logic [NUM_QUEUES-1:0] win;
-    for (int i = 0; i < NUM_QUEUES; i++) begin
-      win[i] = cand[i];
-      for (int j = 0; j < NUM_QUEUES; j++) begin
-        if (j != i && cand[j] && !queue_ahead[i][j]) begin
-          win[i] = 1'b0;
-        end
-      end
-    end
-    return win;
-  endfunction
-
   function automatic ctx_pick_t ctx_encode(input logic [NUM_CTX-1:0] win);
     ctx_pick_t pick;
     pick = '0;
@@ -293,204 +261,35 @@ module qld_sched
     return pick;
   endfunction
 
-  function automatic queue_pick_t queue_encode(input logic [NUM_QUEUES-1:0] win);
-    queue_pick_t pick;
-    pick = '0;
-    for (int i = 0; i < NUM_QUEUES; i++) begin
-      if (win[i]) begin
-        pick.found = 1'b1;
-        pick.index = pick.index | QUEUE_W'(i);
-      end
-    end
-    return pick;
-  endfunction
-
-  // ---------------------------------------------------------------------------
-  // Admission pick
-  // ---------------------------------------------------------------------------
-  // Queue heads and free contexts are judged one cycle ahead of the pick.
-  // Those registers lag the popped head and the new context state by one
-  // cycle after an admission, and the admission keys of qld_share by two, so
-  // picks pause until the admission shows in both.
-  logic        [NUM_QUEUES-1:0] queue_ok;
-  logic        [NUM_QUEUES-1:0] queue_latency;
-  logic        [NUM_QUEUES-1:0] latency_ready;
-  logic                         bulk_waiting;
-  logic                         latency_room;
-  logic        [   NUM_CTX-1:0] shared_free;
-  ctx_pick_t                    shared_pick;
-  logic        [NUM_QUEUES-1:0] admit_cand;
-  logic        [NUM_QUEUES-1:0] admit_win;
-  queue_pick_t                  queue_pick;
-  logic                         admit_go;
-
-  logic        [NUM_QUEUES-1:0] ready_latency_q;
-  logic        [NUM_QUEUES-1:0] ready_bulk_q;
-  logic                         any_latency_q;
-  logic        [     CTX_W-1:0] latency_ctx_q;
-  logic        [     CTX_W-1:0] bulk_ctx_q;
-  logic                         adm_pend_q;
-  logic        [           1:0] adm_hold_q;
-  logic                         adm_latency_q;
-  logic        [   QUEUE_W-1:0] adm_queue_q;
-  logic        [     CTX_W-1:0] adm_ctx_q;
-
-  for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_queue_ok
-    assign queue_ok[q] = head_valid_i[q] && ((head_reason_i[q] != REASON_NONE)
-                         || (queue_cfg_i[q].enable && code_cfg_i[head_desc_i[q].code].enable));
-    assign queue_latency[q] = queue_cfg_i[q].latency;
-  end
-
-  always_comb begin
-    shared_free           = is_free;
-    shared_free[RESERVED] = 1'b0;
-  end
-
-  // While bulk work waits, latency jobs are held to the reserved context so
-  // that a stream of them cannot take every shared context
-  assign bulk_waiting  = |(queue_ok & ~queue_latency);
-  assign latency_room  = is_free[RESERVED] || (!bulk_waiting && (|shared_free));
-  assign latency_ready = queue_ok & queue_latency & {NUM_QUEUES{latency_room}};
-  assign shared_pick   = first_free(shared_free);
-
-  // Latency jobs take the reserved context first, so shared ones stay for bulk
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ready_latency_q <= '0;
-      ready_bulk_q    <= '0;
-      any_latency_q   <= 1'b0;
-      latency_ctx_q   <= '0;
-      bulk_ctx_q      <= '0;
-    end else begin
-      ready_latency_q <= latency_ready;
-      ready_bulk_q    <= queue_ok & ~queue_latency & {NUM_QUEUES{|shared_free}};
-      any_latency_q   <= |latency_ready;
-      latency_ctx_q   <= is_free[RESERVED] ? CTX_W'(RESERVED) : shared_pick.index;
-      bulk_ctx_q      <= shared_pick.index;
-    end
-  end
-
-  assign admit_cand = any_latency_q ? ready_latency_q : ready_bulk_q;
-  assign admit_win = queue_wins(admit_cand);
-  assign queue_pick = queue_encode(admit_win);
-  assign admit_go   = !adm_pend_q && (adm_hold_q == '0) && (!sreq_valid_o || sreq_ready_i)
-                      && queue_pick.found;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      adm_pend_q    <= 1'b0;
-      adm_hold_q    <= '0;
-      adm_latency_q <= 1'b0;
-      adm_queue_q   <= '0;
-      adm_ctx_q     <= '0;
-      adm_last_q    <= '0;
-    end else begin
-      adm_pend_q <= admit_go;
-      adm_hold_q <= {adm_hold_q[0], adm_pend_q};
-      if (admit_go) begin
-        adm_latency_q <= any_latency_q;
-        adm_queue_q   <= queue_pick.index;
-        adm_ctx_q     <= any_latency_q ? latency_ctx_q : bulk_ctx_q;
-        adm_last_q    <= queue_pick.index;
-      end
-    end
-  end
-
   // ---------------------------------------------------------------------------
   // Admission
   // ---------------------------------------------------------------------------
-  desc_t             adm_desc;
-  logic  [SEQ_W-1:0] adm_seq;
-  tag_t              adm_tag;
-
-  always_comb begin
-    adm_desc = '0;
-    adm_seq  = '0;
-    for (int q = 0; q < NUM_QUEUES; q++) begin
-      if (adm_queue_q == QUEUE_W'(q)) begin
-        adm_desc = head_desc_i[q];
-        adm_seq  = head_seq_i[q];
-      end
-    end
-  end
-
-  // Record-only admissions
-  logic    adm_record_q;
-  reason_e adm_reason_q;
-  logic    adm_abort;
-  logic    adm_record;
-  reason_e adm_reason;
-
-  // A record-only admission keeps the generation, so the next load of the
-  // context always differs from its previous load however many records pass.
-  always_comb begin
-    adm_tag = '0;
-    for (int c = 0; c < NUM_CTX; c++) begin
-      if (adm_ctx_q == CTX_W'(c)) begin
-        adm_tag.ctx = CTX_W'(c);
-        adm_tag.gen = ctx_q[c].tag.gen + GEN_W'(!adm_record);
-      end
-    end
-  end
-
-  for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_pop
-    assign head_pop_o[q] = adm_pend_q && (adm_queue_q == QUEUE_W'(q));
-  end
-
-  // A head with a reason, or one whose queue is aborted in the cycle of its
-  // pick or its admission, takes a context straight to DONE. The head can
-  // still be marked ABORT between pick and admission, so both cycles count.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      adm_record_q <= 1'b0;
-      adm_reason_q <= REASON_NONE;
-    end else if (admit_go) begin
-      adm_record_q <= abort_valid_i && (abort_queue_i == queue_pick.index);
-      adm_reason_q <= REASON_ABORT;
-      for (int q = 0; q < NUM_QUEUES; q++) begin
-        if (queue_pick.index == QUEUE_W'(q) && head_reason_i[q] != REASON_NONE) begin
-          adm_record_q <= 1'b1;
-          if (!(abort_valid_i && abort_queue_i == QUEUE_W'(q))) begin
-            adm_reason_q <= head_reason_i[q];
-          end
-        end
-      end
-    end
-  end
-
-  assign adm_abort = abort_valid_i && (abort_queue_i == adm_queue_q);
-  assign adm_record = adm_record_q || adm_abort;
-  assign adm_reason = adm_abort ? REASON_ABORT : adm_reason_q;
-
-  assign admit_valid_o = adm_pend_q && !adm_record;
-  assign admit_ctx_o = adm_ctx_q;
-  assign admit_tbl_o = adm_desc.llr_tbl;
-
-  // ---------------------------------------------------------------------------
-  // Sense request
-  // ---------------------------------------------------------------------------
-  logic       sreq_valid_q;
-  sense_req_t sreq_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      sreq_valid_q <= 1'b0;
-      sreq_q       <= '0;
-    end else if (adm_pend_q && !adm_record) begin
-      sreq_valid_q     <= 1'b1;
-      sreq_q.job       <= adm_desc.job;
-      sreq_q.queue     <= adm_desc.queue;
-      sreq_q.tag       <= adm_tag;
-      sreq_q.planes_m1 <= adm_desc.sense[PLANE_W-1:0];
-      sreq_q.latency   <= adm_latency_q;
-      sreq_q.cols      <= code_cfg_i[adm_desc.code].cols;
-    end else if (sreq_ready_i) begin
-      sreq_valid_q <= 1'b0;
-    end
-  end
-
-  assign sreq_valid_o = sreq_valid_q;
-  assign sreq_o       = sreq_q;
+  qld_admit #(
+      .NUM_CTX   (NUM_CTX),
+      .NUM_QUEUES(NUM_QUEUES)
+  ) u_admit (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .head_valid_i (head_valid_i),
+      .head_desc_i  (head_desc_i),
+      .head_seq_i   (head_seq_i),
+      .head_reason_i(head_reason_i),
+      .head_pop_o   (head_pop_o),
+      .queue_cfg_i  (queue_cfg_i),
+      .code_cfg_i   (code_cfg_i),
+      .abort_valid_i(abort_valid_i),
+      .abort_queue_i(abort_queue_i),
+      .ctx_info_i   (ctx_q),
+      .queue_ahead_i(queue_ahead),
+      .adm_last_o   (adm_last),
+      .admission_o  (admission),
+      .admit_valid_o(admit_valid_o),
+      .admit_ctx_o  (admit_ctx_o),
+      .admit_tbl_o  (admit_tbl_o),
+      .sreq_valid_o (sreq_valid_o),
+      .sreq_ready_i (sreq_ready_i),
+      .sreq_o       (sreq_o)
+  );
 
   // ---------------------------------------------------------------------------
   // Pass candidates
@@ -661,7 +460,7 @@ module qld_sched
 
   for (genvar c = 0; c < NUM_CTX; c++) begin : g_end
     assign fire_hit[c]  = fire && (pick_ctx == CTX_W'(c));
-    assign adm_hit[c]   = adm_pend_q && (adm_ctx_q == CTX_W'(c));
+    assign adm_hit[c]   = admission.valid && (admission.ctx == CTX_W'(c));
     assign pass_busy[c] = (inflight_q[c] && !result_hit[c]) || fire_hit[c];
     assign abort_now[c] = abort_end[c] && (is_ready[c] || is_decoding[c]) && !pass_busy[c];
     assign load_stop[c] = load_hit[c] && (load_failed || abort_end[c]);
@@ -695,8 +494,8 @@ module qld_sched
       .fire_f_src_i      (fire_cmd.f_src),
       .fire_take_b_i     (fire_cmd.s_take_b),
       .pick_ctx_i        (pick_ctx),
-      .admit_i           (adm_pend_q),
-      .admit_ctx_i       (adm_ctx_q),
+      .admit_i           (admission.valid),
+      .admit_ctx_i       (admission.ctx),
       .stage_ok_i        (stage_ok),
       .stage_tag_i       (stage_tag),
       .quiet_i           (quiet),
@@ -753,18 +552,18 @@ module qld_sched
 
     for (int c = 0; c < NUM_CTX; c++) begin
       if (adm_hit[c]) begin
-        ctx_d[c].state      = adm_record ? CTX_DONE : CTX_LOADING;
-        ctx_d[c].tag        = adm_tag;
-        ctx_d[c].job        = adm_desc.job;
-        ctx_d[c].queue      = adm_desc.queue;
-        ctx_d[c].seq        = adm_seq;
-        ctx_d[c].code       = adm_desc.code;
-        ctx_d[c].sense      = adm_desc.sense;
-        ctx_d[c].latency    = adm_latency_q;
-        ctx_d[c].iter_cap   = adm_desc.iter_cap;
+        ctx_d[c].state      = admission.record ? CTX_DONE : CTX_LOADING;
+        ctx_d[c].tag        = admission.tag;
+        ctx_d[c].job        = admission.desc.job;
+        ctx_d[c].queue      = admission.desc.queue;
+        ctx_d[c].seq        = admission.seq;
+        ctx_d[c].code       = admission.desc.code;
+        ctx_d[c].sense      = admission.desc.sense;
+        ctx_d[c].latency    = admission.latency;
+        ctx_d[c].iter_cap   = admission.desc.iter_cap;
         ctx_d[c].pass       = '0;
-        ctx_d[c].result     = adm_record ? RES_ABORTED : RES_CORRECTED;
-        ctx_d[c].reason     = adm_record ? adm_reason : REASON_NONE;
+        ctx_d[c].result     = admission.record ? RES_ABORTED : RES_CORRECTED;
+        ctx_d[c].reason     = admission.record ? admission.reason : REASON_NONE;
         ctx_d[c].flips      = '0;
         ctx_d[c].syn_weight = '0;
         gave_up_d[c]        = 1'b0;
@@ -950,7 +749,6 @@ module qld_sched
   logic [NUM_CTX-1:0] tag_ok;
   logic [NUM_CTX-1:0] cap_now;
   logic [NUM_CTX-1:0] pick_hot;
-  logic [NUM_CTX-1:0] admit_hot;
   logic [NUM_CTX-1:0] cand_one;
   logic [NUM_CTX-1:0][3:0] cand_kinds;
   logic [NUM_CTX-1:0] chase_state;
@@ -975,7 +773,6 @@ module qld_sched
     assign tag_ok[c] = (ctx_q[c].tag.ctx == CTX_W'(c));
     assign cap_now[c] = (ctx_q[c].pass == ctx_q[c].iter_cap);
     assign pick_hot[c] = (pick_ctx == CTX_W'(c));
-    assign admit_hot[c] = (admit_ctx_o == CTX_W'(c));
     assign cand_kinds[c] = {cand_self[c], cand_stage[c], cand_new[c], cand_chase[c]};
     assign cand_one[c] = (cand_kinds[c] & (cand_kinds[c] - 1'b1)) == '0;
     // A held context is the only one that may start
@@ -1000,7 +797,6 @@ module qld_sched
   `QLD_ASSERT(a_code_busy, &code_held)
   `QLD_ASSERT(a_one_pass, fire |-> (pick_hot & inflight_q & ~cont_now) == '0)
   `QLD_ASSERT(a_one_winner, $onehot0(pass_win) && ((cand != '0) == (pass_win != '0)))
-  `QLD_ASSERT(a_one_queue, $onehot0(admit_win) && ((admit_cand != '0) == (admit_win != '0)))
   `QLD_ASSERT(a_pick_candidate, fire |-> (pick_hot & cand) != '0)
   `QLD_ASSERT(a_pick_not_done, fire |-> (pick_hot & is_done) == '0)
   `QLD_ASSERT(a_decide_decoding, (decide_hit & ~is_decoding) == '0)
@@ -1012,15 +808,7 @@ module qld_sched
   `QLD_ASSERT(a_result_known_ctx, pass_result_valid_i |-> |result_hit)
   `QLD_ASSERT(a_load_known_ctx, load_end_valid_i |-> |load_hit)
   `QLD_ASSERT(a_chase_hard, fire && fire_cmd.chase |-> fire_cmd.pass == '0)
-  `QLD_ASSERT(a_pop_valid, (head_pop_o & ~head_valid_i) == '0)
-  `QLD_ASSERT(a_admit_free, adm_pend_q |-> (admit_hot & ~is_free) == '0)
-  `QLD_ASSERT(a_admit_class, adm_pend_q |-> adm_latency_q || !admit_hot[RESERVED])
-  `QLD_ASSERT(a_record_no_load, adm_pend_q && adm_record |=> !sreq_valid_o)
-  `QLD_ASSERT(a_shared_found, |shared_free |-> shared_pick.found)
   `QLD_ASSERT(a_pick_found, fire |-> pass_pick.found)
-  `QLD_ASSERT(a_admit_found, |admit_cand |-> queue_pick.found)
-  `QLD_ASSERT(a_sreq_stable, sreq_valid_o && !sreq_ready_i |=> sreq_valid_o && $stable(sreq_o))
-  `QLD_ASSERT(a_no_admit_over_sreq, admit_valid_o |-> !sreq_valid_o)
   `QLD_ASSERT_KNOWN(a_pass_start_known, pass_start_o)
   `QLD_ASSERT_KNOWN(a_code_busy_known, code_busy_o)
   `QLD_COVER(c_self_loop, fire && fire_cmd.f_src == FSRC_B)
@@ -1037,7 +825,5 @@ module qld_sched
   `QLD_COVER(c_abort_in_pass, |(abort_hit & pass_busy))
   `QLD_COVER(c_abort_loading, |(abort_hit & is_loading))
   `QLD_COVER(c_abort_done, |(abort_hit & is_done & ~out_started_i))
-  `QLD_COVER(c_abort_admit, adm_pend_q && adm_abort)
-  `QLD_COVER(c_record_head, adm_pend_q && adm_record_q)
 
 endmodule

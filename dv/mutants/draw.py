@@ -15,6 +15,7 @@ import tempfile
 # Units and rules
 # -----------------------------------------------------------------------------
 UNIT_FILES = [
+    "qld_admit.sv",
     "qld_cnu.sv",
     "qld_cnu_stage.sv",
     "qld_ctxmem.sv",

@@ -5,7 +5,7 @@
 MUTANT_TABLE := dv/mutants/mutants.tsv
 
 # Units whose rows are all killed, proved equivalent or waived
-MUTANT_UNITS ?= qld_cnu qld_cnu_stage qld_ctxmem qld_intake qld_llrmap qld_out qld_perm qld_queues \
+MUTANT_UNITS ?= qld_admit qld_cnu qld_cnu_stage qld_ctxmem qld_intake qld_llrmap qld_out qld_perm qld_queues \
                 qld_rotator qld_sched qld_sched_bank qld_sched_stall qld_seq qld_share qld_vnu
 
 # Rows of the listed units, all of them or with one status, as ID or as

@@ -3,13 +3,13 @@
 # =============================================================================
 
 [gold]
-read_slang -D SYNTHESIS -I gold/rtl @GFLAGS@ gold/rtl/qld_pkg.sv gold/rtl/qld_share.sv gold/rtl/qld_sched_bank.sv gold/rtl/qld_sched_stall.sv gold/rtl/qld_sched.sv gold/qld_sched_env.sv --top qld_sched_env
+read_slang -D SYNTHESIS -I gold/rtl @GFLAGS@ gold/rtl/qld_pkg.sv gold/rtl/qld_share.sv gold/rtl/qld_sched_bank.sv gold/rtl/qld_sched_stall.sv gold/rtl/qld_admit.sv gold/rtl/qld_sched.sv gold/qld_sched_env.sv --top qld_sched_env
 prep -top qld_sched_env
 flatten
 async2sync
 
 [gate]
-read_slang -D SYNTHESIS -I gate/rtl @GFLAGS@ gate/rtl/qld_pkg.sv gate/rtl/qld_share.sv gate/rtl/qld_sched_bank.sv gate/rtl/qld_sched_stall.sv gate/rtl/qld_sched.sv gate/qld_sched_env.sv --top qld_sched_env
+read_slang -D SYNTHESIS -I gate/rtl @GFLAGS@ gate/rtl/qld_pkg.sv gate/rtl/qld_share.sv gate/rtl/qld_sched_bank.sv gate/rtl/qld_sched_stall.sv gate/rtl/qld_admit.sv gate/rtl/qld_sched.sv gate/qld_sched_env.sv --top qld_sched_env
 prep -top qld_sched_env
 flatten
 async2sync

@@ -1,0 +1,336 @@
+// =============================================================================
+// qld_admit.sv : admission of queue heads and sense requests
+// =============================================================================
+
+`include "qld_assert.svh"
+
+module qld_admit
+  import qld_pkg::*;
+#(
+    parameter int unsigned NUM_CTX    = 4,
+    parameter int unsigned NUM_QUEUES = 16
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Queue heads and configuration
+    input  logic       [NUM_QUEUES-1:0]            head_valid_i,
+    input  desc_t      [NUM_QUEUES-1:0]            head_desc_i,
+    input  logic       [NUM_QUEUES-1:0][SEQ_W-1:0] head_seq_i,
+    input  reason_e    [NUM_QUEUES-1:0]            head_reason_i,
+    output logic       [NUM_QUEUES-1:0]            head_pop_o,
+    input  queue_cfg_t [NUM_QUEUES-1:0]            queue_cfg_i,
+    // Only the enable and column count of each code slot are used here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  code_cfg_t  [CODE_SLOTS-1:0]            code_cfg_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Queue abort
+    input logic               abort_valid_i,
+    input logic [QUEUE_W-1:0] abort_queue_i,
+
+    // Context states and generations
+    /* verilator lint_off UNUSEDSIGNAL */
+    input ctx_info_t [NUM_CTX-1:0] ctx_info_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Admission order: [i][j] set when queue i goes ahead of queue j
+    input  logic [NUM_QUEUES-1:0][NUM_QUEUES-1:0] queue_ahead_i,
+    output logic [   QUEUE_W-1:0]                 adm_last_o,
+
+    // Admission to the context table and the loader
+    output admit_t             admission_o,
+    output logic               admit_valid_o,
+    output logic   [CTX_W-1:0] admit_ctx_o,
+    output logic   [TBL_W-1:0] admit_tbl_o,
+
+    // Sense requests
+    output logic       sreq_valid_o,
+    input  logic       sreq_ready_i,
+    output sense_req_t sreq_o
+);
+
+  // ---------------------------------------------------------------------------
+  // Constants and helpers
+  // ---------------------------------------------------------------------------
+  localparam int unsigned RESERVED = NUM_CTX - 1;
+
+  typedef struct packed {
+    logic             found;
+    logic [CTX_W-1:0] index;
+  } ctx_pick_t;
+
+  typedef struct packed {
+    logic               found;
+    logic [QUEUE_W-1:0] index;
+  } queue_pick_t;
+
+  // Lowest free context
+  function automatic ctx_pick_t first_free(input logic [NUM_CTX-1:0] free);
+    ctx_pick_t pick;
+    pick = '0;
+    for (int c = NUM_CTX - 1; c >= 0; c--) begin
+      if (free[c]) begin
+        pick.found = 1'b1;
+        pick.index = CTX_W'(c);
+      end
+    end
+    return pick;
+  endfunction
+
+  // The winner is the candidate that no other candidate is ahead of
+  function automatic logic [NUM_QUEUES-1:0] queue_wins(input logic [NUM_QUEUES-1:0] cand);
+    logic [NUM_QUEUES-1:0] win;
+    for (int i = 0; i < NUM_QUEUES; i++) begin
+      win[i] = cand[i];
+      for (int j = 0; j < NUM_QUEUES; j++) begin
+        if (j != i && cand[j] && !queue_ahead_i[i][j]) begin
+          win[i] = 1'b0;
+        end
+      end
+    end
+    return win;
+  endfunction
+
+  function automatic queue_pick_t queue_encode(input logic [NUM_QUEUES-1:0] win);
+    queue_pick_t pick;
+    pick = '0;
+    for (int i = 0; i < NUM_QUEUES; i++) begin
+      if (win[i]) begin
+        pick.found = 1'b1;
+        pick.index = pick.index | QUEUE_W'(i);
+      end
+    end
+    return pick;
+  endfunction
+
+  logic [NUM_CTX-1:0] is_free;
+
+  for (genvar c = 0; c < NUM_CTX; c++) begin : g_free
+    assign is_free[c] = (ctx_info_i[c].state == CTX_FREE);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Admission pick
+  // ---------------------------------------------------------------------------
+  // Queue heads and free contexts are judged one cycle ahead of the pick.
+  // Those registers lag the popped head and the new context state by one
+  // cycle after an admission, and the admission keys of qld_share by two, so
+  // picks pause until the admission shows in both.
+  logic        [NUM_QUEUES-1:0] queue_ok;
+  logic        [NUM_QUEUES-1:0] queue_latency;
+  logic        [NUM_QUEUES-1:0] latency_ready;
+  logic                         bulk_waiting;
+  logic                         latency_room;
+  logic        [   NUM_CTX-1:0] shared_free;
+  ctx_pick_t                    shared_pick;
+  logic        [NUM_QUEUES-1:0] admit_cand;
+  logic        [NUM_QUEUES-1:0] admit_win;
+  queue_pick_t                  queue_pick;
+  logic                         admit_go;
+
+  logic        [NUM_QUEUES-1:0] ready_latency_q;
+  logic        [NUM_QUEUES-1:0] ready_bulk_q;
+  logic                         any_latency_q;
+  logic        [     CTX_W-1:0] latency_ctx_q;
+  logic        [     CTX_W-1:0] bulk_ctx_q;
+  logic                         adm_pend_q;
+  logic        [           1:0] adm_hold_q;
+  logic                         adm_latency_q;
+  logic        [   QUEUE_W-1:0] adm_queue_q;
+  logic        [     CTX_W-1:0] adm_ctx_q;
+  logic        [   QUEUE_W-1:0] adm_last_q;
+
+  for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_queue_ok
+    assign queue_ok[q] = head_valid_i[q] && ((head_reason_i[q] != REASON_NONE)
+                         || (queue_cfg_i[q].enable && code_cfg_i[head_desc_i[q].code].enable));
+    assign queue_latency[q] = queue_cfg_i[q].latency;
+  end
+
+  always_comb begin
+    shared_free           = is_free;
+    shared_free[RESERVED] = 1'b0;
+  end
+
+  // While bulk work waits, latency jobs are held to the reserved context so
+  // that a stream of them cannot take every shared context
+  assign bulk_waiting  = |(queue_ok & ~queue_latency);
+  assign latency_room  = is_free[RESERVED] || (!bulk_waiting && (|shared_free));
+  assign latency_ready = queue_ok & queue_latency & {NUM_QUEUES{latency_room}};
+  assign shared_pick   = first_free(shared_free);
+
+  // Latency jobs take the reserved context first, so shared ones stay for bulk
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ready_latency_q <= '0;
+      ready_bulk_q    <= '0;
+      any_latency_q   <= 1'b0;
+      latency_ctx_q   <= '0;
+      bulk_ctx_q      <= '0;
+    end else begin
+      ready_latency_q <= latency_ready;
+      ready_bulk_q    <= queue_ok & ~queue_latency & {NUM_QUEUES{|shared_free}};
+      any_latency_q   <= |latency_ready;
+      latency_ctx_q   <= is_free[RESERVED] ? CTX_W'(RESERVED) : shared_pick.index;
+      bulk_ctx_q      <= shared_pick.index;
+    end
+  end
+
+  assign admit_cand = any_latency_q ? ready_latency_q : ready_bulk_q;
+  assign admit_win = queue_wins(admit_cand);
+  assign queue_pick = queue_encode(admit_win);
+  assign admit_go   = !adm_pend_q && (adm_hold_q == '0) && (!sreq_valid_o || sreq_ready_i)
+                      && queue_pick.found;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      adm_pend_q    <= 1'b0;
+      adm_hold_q    <= '0;
+      adm_latency_q <= 1'b0;
+      adm_queue_q   <= '0;
+      adm_ctx_q     <= '0;
+      adm_last_q    <= '0;
+    end else begin
+      adm_pend_q <= admit_go;
+      adm_hold_q <= {adm_hold_q[0], adm_pend_q};
+      if (admit_go) begin
+        adm_latency_q <= any_latency_q;
+        adm_queue_q   <= queue_pick.index;
+        adm_ctx_q     <= any_latency_q ? latency_ctx_q : bulk_ctx_q;
+        adm_last_q    <= queue_pick.index;
+      end
+    end
+  end
+
+  assign adm_last_o = adm_last_q;
+
+  // ---------------------------------------------------------------------------
+  // Admission
+  // ---------------------------------------------------------------------------
+  desc_t             adm_desc;
+  logic  [SEQ_W-1:0] adm_seq;
+  tag_t              adm_tag;
+
+  always_comb begin
+    adm_desc = '0;
+    adm_seq  = '0;
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      if (adm_queue_q == QUEUE_W'(q)) begin
+        adm_desc = head_desc_i[q];
+        adm_seq  = head_seq_i[q];
+      end
+    end
+  end
+
+  // Record-only admissions
+  logic    adm_record_q;
+  reason_e adm_reason_q;
+  logic    adm_abort;
+  logic    adm_record;
+  reason_e adm_reason;
+
+  // A record-only admission keeps the generation, so the next load of the
+  // context always differs from its previous load however many records pass.
+  always_comb begin
+    adm_tag = '0;
+    for (int c = 0; c < NUM_CTX; c++) begin
+      if (adm_ctx_q == CTX_W'(c)) begin
+        adm_tag.ctx = CTX_W'(c);
+        adm_tag.gen = ctx_info_i[c].tag.gen + GEN_W'(!adm_record);
+      end
+    end
+  end
+
+  for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_pop
+    assign head_pop_o[q] = adm_pend_q && (adm_queue_q == QUEUE_W'(q));
+  end
+
+  // A head with a reason, or one whose queue is aborted in the cycle of its
+  // pick or its admission, takes a context straight to DONE. The head can
+  // still be marked ABORT between pick and admission, so both cycles count.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      adm_record_q <= 1'b0;
+      adm_reason_q <= REASON_NONE;
+    end else if (admit_go) begin
+      adm_record_q <= abort_valid_i && (abort_queue_i == queue_pick.index);
+      adm_reason_q <= REASON_ABORT;
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        if (queue_pick.index == QUEUE_W'(q) && head_reason_i[q] != REASON_NONE) begin
+          adm_record_q <= 1'b1;
+          if (!(abort_valid_i && abort_queue_i == QUEUE_W'(q))) begin
+            adm_reason_q <= head_reason_i[q];
+          end
+        end
+      end
+    end
+  end
+
+  assign adm_abort  = abort_valid_i && (abort_queue_i == adm_queue_q);
+  assign adm_record = adm_record_q || adm_abort;
+  assign adm_reason = adm_abort ? REASON_ABORT : adm_reason_q;
+
+  always_comb begin
+    admission_o         = '0;
+    admission_o.valid   = adm_pend_q;
+    admission_o.ctx     = adm_ctx_q;
+    admission_o.tag     = adm_tag;
+    admission_o.latency = adm_latency_q;
+    admission_o.record  = adm_record;
+    admission_o.reason  = adm_reason;
+    admission_o.seq     = adm_seq;
+    admission_o.desc    = adm_desc;
+  end
+
+  assign admit_valid_o = adm_pend_q && !adm_record;
+  assign admit_ctx_o   = adm_ctx_q;
+  assign admit_tbl_o   = adm_desc.llr_tbl;
+
+  // ---------------------------------------------------------------------------
+  // Sense request
+  // ---------------------------------------------------------------------------
+  logic       sreq_valid_q;
+  sense_req_t sreq_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sreq_valid_q <= 1'b0;
+      sreq_q       <= '0;
+    end else if (adm_pend_q && !adm_record) begin
+      sreq_valid_q     <= 1'b1;
+      sreq_q.job       <= adm_desc.job;
+      sreq_q.queue     <= adm_desc.queue;
+      sreq_q.tag       <= adm_tag;
+      sreq_q.planes_m1 <= adm_desc.sense[PLANE_W-1:0];
+      sreq_q.latency   <= adm_latency_q;
+      sreq_q.cols      <= code_cfg_i[adm_desc.code].cols;
+    end else if (sreq_ready_i) begin
+      sreq_valid_q <= 1'b0;
+    end
+  end
+
+  assign sreq_valid_o = sreq_valid_q;
+  assign sreq_o       = sreq_q;
+
+  // ---------------------------------------------------------------------------
+  // Checks
+  // ---------------------------------------------------------------------------
+  logic [NUM_CTX-1:0] admit_hot;
+
+  for (genvar c = 0; c < NUM_CTX; c++) begin : g_check
+    assign admit_hot[c] = (admit_ctx_o == CTX_W'(c));
+  end
+
+  `QLD_ASSERT(a_one_queue, $onehot0(admit_win) && ((admit_cand != '0) == (admit_win != '0)))
+  `QLD_ASSERT(a_pop_valid, (head_pop_o & ~head_valid_i) == '0)
+  `QLD_ASSERT(a_admit_free, adm_pend_q |-> (admit_hot & ~is_free) == '0)
+  `QLD_ASSERT(a_admit_class, adm_pend_q |-> adm_latency_q || !admit_hot[RESERVED])
+  `QLD_ASSERT(a_record_no_load, adm_pend_q && adm_record |=> !sreq_valid_o)
+  `QLD_ASSERT(a_shared_found, |shared_free |-> shared_pick.found)
+  `QLD_ASSERT(a_admit_found, |admit_cand |-> queue_pick.found)
+  `QLD_ASSERT(a_sreq_stable, sreq_valid_o && !sreq_ready_i |=> sreq_valid_o && $stable(sreq_o))
+  `QLD_ASSERT(a_no_admit_over_sreq, admit_valid_o |-> !sreq_valid_o)
+  `QLD_COVER(c_abort_admit, adm_pend_q && adm_abort)
+  `QLD_COVER(c_record_head, adm_pend_q && adm_record_q)
+
+endmodule
