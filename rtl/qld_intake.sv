@@ -71,7 +71,7 @@ module qld_intake
     input  perf_t                                      perf_i,
     input  logic       [NUM_QUEUES-1:0][   PERF_W-1:0] charged_i,
     input  logic       [NUM_QUEUES-1:0][DEFICIT_W-1:0] deficit_i,
-    input  logic       [   TOKEN_W-1:0]                tokens_i,
+    input  logic       [   TOKEN_W+1:0]                tokens_i,
 
     // Error events and records sent
     input logic                  stray_i,
@@ -382,7 +382,7 @@ module qld_intake
       REG_QUANTUM:       read_value[QUANTUM_W-1:0] = sched_cfg_q.quantum;
       REG_BUCKET_RATE:   read_value[TOKEN_W-1:0] = sched_cfg_q.bucket_rate;
       REG_BUCKET_DEPTH:  read_value[TOKEN_W-1:0] = sched_cfg_q.bucket_depth;
-      REG_BUCKET_LEVEL:  read_value[TOKEN_W-1:0] = tokens_i;
+      REG_BUCKET_LEVEL:  read_value = APB_DW'($signed(tokens_i));
       REG_STALL_PASSES:  read_value[STALL_W-1:0] = sched_cfg_q.stall_passes;
       REG_LOAD_TIMEOUT:  read_value[TIMEOUT_W-1:0] = sched_cfg_q.load_timeout;
       REG_ABORT_STATUS:  read_value[NUM_QUEUES-1:0] = abort_busy;

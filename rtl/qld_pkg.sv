@@ -64,7 +64,10 @@ package qld_pkg;
   localparam int unsigned CREDIT_W = WEIGHT_W + QUANTUM_W;
   localparam int unsigned TOKEN_W = 16;
   localparam int unsigned TOKEN_FRAC = 8;
-  localparam int unsigned PERF_REGS = 8;
+  localparam int unsigned PERF_REGS = 9;
+
+  // Signed whole tokens. The debt of a latency job reaches 256 passes of 296 slots.
+  localparam int unsigned BUCKET_LEVEL_W = TOKEN_W + 2;
 
   localparam logic [QUANTUM_W-1:0] QUANTUM_RESET = 16'd64;
 
@@ -293,6 +296,7 @@ package qld_pkg;
 
   // Counters in register order, PERF_CYCLES first
   typedef struct packed {
+    logic [PERF_W-1:0] held;
     logic [PERF_W-1:0] forfeit;
     logic [PERF_W-1:0] granted;
     logic [PERF_W-1:0] occ2_issue;

@@ -83,7 +83,7 @@ module qld_sched
     output perf_t                                 perf_o,
     output logic  [NUM_QUEUES-1:0][   PERF_W-1:0] charged_o,
     output logic  [NUM_QUEUES-1:0][DEFICIT_W-1:0] deficit_o,
-    output logic  [   TOKEN_W-1:0]                tokens_o
+    output logic  [   TOKEN_W+1:0]                tokens_o
 );
 
   // ---------------------------------------------------------------------------
@@ -199,6 +199,9 @@ module qld_sched
   logic   [   NUM_CTX-1:0][   NUM_CTX-1:0] ctx_ahead;
   logic   [NUM_QUEUES-1:0][NUM_QUEUES-1:0] queue_ahead;
   logic   [   NUM_CTX-1:0]                 urgent;
+  logic   [   NUM_CTX-1:0][   NUM_CTX-1:0] owed;
+  logic   [   NUM_CTX-1:0]                 keep_q;
+  logic                                    held_pass;
   logic   [     CTX_W-1:0]                 pass_last_q;
   logic   [   QUEUE_W-1:0]                 adm_last;
   admit_t                                  admission;
@@ -228,6 +231,9 @@ module qld_sched
       .ctx_ahead_o    (ctx_ahead),
       .queue_ahead_o  (queue_ahead),
       .ctx_urgent_o   (urgent),
+      .ctx_owed_o     (owed),
+      .keep_i         (keep_q),
+      .held_pass_i    (held_pass),
       .tokens_o       (tokens_o),
       .perf_snapshot_i(perf_snapshot_i),
       .perf_clear_i   (perf_clear_i),
@@ -334,12 +340,29 @@ module qld_sched
   assign cand_base = cand_self | cand_stage | cand_new;
   assign cand_all  = cand_base | cand_chase;
 
-  // A latency-class context with tokens for a pass keeps the pipeline until
-  // its decision, so it runs again after the self-loop turnaround instead of
+  // A latency-class context with priority keeps the pipeline until its
+  // decision, so it runs again after the self-loop turnaround instead of
   // waiting for a whole pass of another context. A chase given up in this
   // cycle holds nothing, so the next pass follows its closing slot at once.
-  assign held      = urgent & inflight_q & ~discard_q & ~(chase_q &{NUM_CTX{give_up_i}});
-  assign cand      = (held != '0) ? (cand_all & held) : cand_all;
+  logic [NUM_CTX-1:0] held_latency;
+  logic [NUM_CTX-1:0] held_bulk;
+
+  assign held_latency = urgent & inflight_q & ~discard_q & ~(chase_q &{NUM_CTX{give_up_i}});
+
+  // A bulk context whose queue is owed more than a pass beyond the queue of
+  // every other candidate holds the pipeline the same way (a held pass),
+  // unless its running pass is its last
+  for (genvar c = 0; c < NUM_CTX; c++) begin : g_held
+    logic [NUM_CTX-1:0] rivals;
+
+    assign rivals = cand_all & ~(NUM_CTX'(1) << c);
+    assign held_bulk[c] = is_decoding[c] && inflight_q[c] && !discard_q[c] && !at_cap_q[c]
+                          && !abort_q[c] && (rivals != '0) && ((rivals & ~owed[c]) == '0)
+                          && ((rivals & urgent) == '0);
+  end
+
+  assign held = held_latency | held_bulk;
+  assign cand = (held != '0) ? (cand_all & held) : cand_all;
 
   // ---------------------------------------------------------------------------
   // Pass pick
@@ -538,6 +561,41 @@ module qld_sched
   for (genvar c = 0; c < NUM_CTX; c++) begin : g_free
     assign free_now[c] = is_done[c] && (release_pend_q[c] || release_hit[c]) && !inflight_q[c]
                          && !s_busy[c];
+  end
+
+  // ---------------------------------------------------------------------------
+  // Held passes and kept priority
+  // ---------------------------------------------------------------------------
+  // A held pass is counted when the pipeline was free and another context
+  // could have started. A latency job that starts pass 0 with priority keeps
+  // it until the job ends.
+  logic               blocked;
+  logic               blocked_q;
+  logic [NUM_CTX-1:0] keep_d;
+
+  assign blocked = seq_ready_next_i && !pass_start_q && ((cand_all & ~held) != '0) && (held != '0);
+  assign held_pass = fire && ((pass_win & held) != '0) && (blocked || blocked_q);
+
+  always_comb begin
+    keep_d = keep_q;
+    for (int c = 0; c < NUM_CTX; c++) begin
+      if (fire_hit[c] && urgent[c] && fire_cmd.pass == '0) begin
+        keep_d[c] = 1'b1;
+      end
+      if (job_end[c] || free_now[c]) begin
+        keep_d[c] = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      blocked_q <= 1'b0;
+      keep_q    <= '0;
+    end else begin
+      blocked_q <= !fire && (blocked || blocked_q);
+      keep_q    <= keep_d;
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -761,6 +819,7 @@ module qld_sched
   logic [NUM_CTX-1:0] hold_only;
   logic [NUM_CTX-1:0] abort_state;
   logic [NUM_CTX-1:0] code_held;
+  logic [NUM_CTX-1:0] keep_ok;
 
   for (genvar c = 0; c < NUM_CTX; c++) begin : g_check
     // A decided, decoding context always has its newest state somewhere
@@ -790,6 +849,7 @@ module qld_sched
                          || (is_done[c] && ctx_q[c].result == RES_ABORTED
                              && ctx_q[c].reason == REASON_ABORT);
     assign code_held[c] = is_free[c] || code_busy_q[ctx_q[c].code];
+    assign keep_ok[c] = !keep_q[c] || (ctx_q[c].latency && !is_free[c]);
   end
 
   `QLD_ASSERT(a_tag_index, &tag_ok)
@@ -799,6 +859,7 @@ module qld_sched
   `QLD_ASSERT(a_cand_unique, &cand_one)
   `QLD_ASSERT(a_chase_state, &chase_state)
   `QLD_ASSERT(a_hold_only, &hold_only)
+  `QLD_ASSERT(a_keep_latency, &keep_ok)
   `QLD_ASSERT(a_abort_state, &abort_state)
   `QLD_ASSERT(a_code_busy, &code_held)
   `QLD_ASSERT(a_one_pass, fire |-> (pick_hot & inflight_q & ~cont_now) == '0)
@@ -823,7 +884,10 @@ module qld_sched
   `QLD_COVER(c_chase, fire && fire_cmd.chase)
   `QLD_COVER(c_chase_done, |(load_hit & chase_q))
   `QLD_COVER(c_chase_abandon, |abandon_hit)
-  `QLD_COVER(c_latency_hold, held != '0 && cand_all != '0 && cand == '0)
+  `QLD_COVER(c_latency_hold, held_latency != '0 && cand_all != '0 && cand == '0)
+  `QLD_COVER(c_bulk_hold, held_bulk != '0 && cand_all != '0 && cand == '0)
+  `QLD_COVER(c_held_pass, held_pass)
+  `QLD_COVER(c_keep_start, fire && fire_cmd.pass == '0 && (pass_win & urgent) != '0)
   `QLD_COVER(c_stall, |(end_now & stall_now & ~abort_end))
   `QLD_COVER(c_load_failed, |(load_stop & ~abort_end))
   `QLD_COVER(c_load_failed_chase, |(load_stop & chase_q))

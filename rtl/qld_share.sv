@@ -29,13 +29,18 @@ module qld_share
     /* verilator lint_on UNUSEDSIGNAL */
     input logic       [   NUM_CTX-1:0] occupied_i,
 
+    // Latency priority kept for the whole job, and held pass starts
+    input logic [NUM_CTX-1:0] keep_i,
+    input logic               held_pass_i,
+
     // Pick order: [i][j] set when i goes ahead of j
     input  logic [     CTX_W-1:0]                 pass_last_i,
     input  logic [   QUEUE_W-1:0]                 adm_last_i,
     output logic [   NUM_CTX-1:0][   NUM_CTX-1:0] ctx_ahead_o,
     output logic [NUM_QUEUES-1:0][NUM_QUEUES-1:0] queue_ahead_o,
     output logic [   NUM_CTX-1:0]                 ctx_urgent_o,
-    output logic [   TOKEN_W-1:0]                 tokens_o,
+    output logic [   NUM_CTX-1:0][   NUM_CTX-1:0] ctx_owed_o,
+    output logic [   TOKEN_W+1:0]                 tokens_o,
 
     // Counter control and snapshot
     input  logic                                  perf_snapshot_i,
@@ -49,8 +54,9 @@ module qld_share
   // Sizes
   // ---------------------------------------------------------------------------
   localparam int unsigned QIDX_W = clog2_min1(NUM_QUEUES);
-  localparam int unsigned LEVEL_W = TOKEN_W + TOKEN_FRAC;
-  localparam int unsigned BUCKET_W = LEVEL_W + 2;
+  localparam int unsigned LEVEL_W = BUCKET_LEVEL_W + TOKEN_FRAC;
+  localparam int unsigned BUCKET_W = LEVEL_W + 1;
+  localparam int unsigned DEBT_W = ITER_W + NSLOT_W + 1;
 
   localparam logic [QIDX_W-1:0] LAST_QUEUE = QIDX_W'(NUM_QUEUES - 1);
   localparam logic signed [KEY_W-1:0] KEY_MAX = {1'b0, {(KEY_W - 1) {1'b1}}};
@@ -120,6 +126,8 @@ module qld_share
   // is admitted and not yet decided.
   logic [   QUEUE_W-1:0] issue_queue;
   logic                  issue_latency;
+  logic                  issue_keep;
+  logic [    DEBT_W-1:0] issue_debt;
   logic [NUM_QUEUES-1:0] backlog;
 
   always_comb begin
@@ -129,6 +137,20 @@ module qld_share
       if (slot_i.tag.ctx == CTX_W'(c)) begin
         issue_queue   = ctx_info_i[c].queue;
         issue_latency = ctx_info_i[c].latency;
+      end
+    end
+  end
+
+  // A job that keeps its priority may run the bucket into debt by its
+  // capped passes, (iter_cap + 1) x slots
+  always_comb begin
+    issue_keep = 1'b0;
+    issue_debt = '0;
+    for (int c = 0; c < NUM_CTX; c++) begin
+      if (slot_i.tag.ctx == CTX_W'(c)) begin
+        issue_keep = keep_i[c];
+        issue_debt = DEBT_W'((DEBT_W'(ctx_info_i[c].iter_cap) + 1'b1)
+                             * DEBT_W'(code_cfg_i[slot_i.code].slots));
       end
     end
   end
@@ -166,6 +188,9 @@ module qld_share
   logic                  ev_issue_q;
   logic [   QUEUE_W-1:0] ev_queue_q;
   logic                  ev_latency_q;
+  logic                  ev_keep_q;
+  logic [    DEBT_W-1:0] ev_debt_q;
+  logic                  ev_held_q;
   logic                  ev_occ1_q;
   logic                  ev_occ2_q;
   logic [NUM_QUEUES-1:0] backlog_q;
@@ -181,6 +206,9 @@ module qld_share
       ev_issue_q     <= 1'b0;
       ev_queue_q     <= '0;
       ev_latency_q   <= 1'b0;
+      ev_keep_q      <= 1'b0;
+      ev_debt_q      <= '0;
+      ev_held_q      <= 1'b0;
       ev_occ1_q      <= 1'b0;
       ev_occ2_q      <= 1'b0;
       backlog_q      <= '0;
@@ -189,6 +217,9 @@ module qld_share
       ev_issue_q     <= slot_i.valid;
       ev_queue_q     <= issue_queue;
       ev_latency_q   <= slot_i.valid && issue_latency;
+      ev_keep_q      <= issue_keep;
+      ev_debt_q      <= issue_debt;
+      ev_held_q      <= held_pass_i;
       ev_occ1_q      <= occ_any && !occ_many;
       ev_occ2_q      <= occ_many;
       backlog_q      <= backlog;
@@ -355,7 +386,7 @@ module qld_share
     end
   end
 
-  assign next_recip = next_weight[7] ? RECIP_HIGH[next_weight[6:0]] : RECIP_LOW[next_weight[6:0]];
+  assign next_recip  = next_weight[7] ? RECIP_HIGH[next_weight[6:0]] : RECIP_LOW[next_weight[6:0]];
   assign div_product = div_deficit_q * $signed({1'b0, div_recip_q});
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -419,8 +450,11 @@ module qld_share
       ctx_prio_q <= '0;
     end else begin
       for (int c = 0; c < NUM_CTX; c++) begin
-        ctx_prio_q[c][KEY_W] <= ctx_info_i[c].latency
-            && (tokens_o >= TOKEN_W'(code_cfg_i[ctx_info_i[c].code].slots));
+        ctx_prio_q[c][KEY_W] <= ctx_info_i[c].latency && (keep_i[c] || $signed(
+            tokens_o
+        ) >= $signed(
+            BUCKET_LEVEL_W'(code_cfg_i[ctx_info_i[c].code].slots)
+        ));
         ctx_prio_q[c][KEY_W-1:0] <= '0;
         for (int q = 0; q < NUM_QUEUES; q++) begin
           if (ctx_info_i[c].queue == QUEUE_W'(q)) begin
@@ -461,6 +495,26 @@ module qld_share
 
   assign ctx_ahead_o   = ctx_ahead_q;
   assign queue_ahead_o = queue_ahead_q;
+
+  // Owed more than one pass of slots beyond another context's queue, for
+  // held passes
+  logic [NUM_CTX-1:0][NUM_CTX-1:0] ctx_owed_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ctx_owed_q <= '0;
+    end else begin
+      for (int i = 0; i < NUM_CTX; i++) begin
+        for (int j = 0; j < NUM_CTX; j++) begin
+          ctx_owed_q[i][j] <= ($signed({ctx_prio_q[i][KEY_W-1], ctx_prio_q[i][KEY_W-1:0]}) -
+                               $signed({ctx_prio_q[j][KEY_W-1], ctx_prio_q[j][KEY_W-1:0]})) >
+              $signed((KEY_W + 1)'(code_cfg_i[ctx_info_i[i].code].slots));
+        end
+      end
+    end
+  end
+
+  assign ctx_owed_o = ctx_owed_q;
 
   for (genvar c = 0; c < NUM_CTX; c++) begin : g_urgent
     assign ctx_urgent_o[c] = ctx_prio_q[c][KEY_W];
@@ -549,31 +603,35 @@ module qld_share
   // ---------------------------------------------------------------------------
   // Token bucket
   // ---------------------------------------------------------------------------
-  // The level is kept in 1/256 slot. Refill and cap come first, then the
-  // debit of a latency-class slot, with both outcomes formed in parallel. A
-  // new depth fills the bucket, so latency work has its burst from the start.
+  // The level is signed and kept in 1/256 slot. Refill and cap come first,
+  // then the debit of a latency-class slot, with both outcomes formed in
+  // parallel. A debit stops at zero, or at the debt of a job that keeps its
+  // priority, and a level already below that stops only refilling. A new
+  // depth fills the bucket, so latency work has its burst from the start.
+  logic signed [ LEVEL_W-1:0] level_q;
+  logic signed [ LEVEL_W-1:0] level_d;
   logic        [ TOKEN_W-1:0] depth_q;
-  logic        [ LEVEL_W-1:0] level_q;
-  logic        [ LEVEL_W-1:0] level_d;
-  logic        [ LEVEL_W-1:0] cap;
-  logic        [   LEVEL_W:0] refill;
-  logic signed [BUCKET_W-1:0] refill_debit;
-  logic signed [BUCKET_W-1:0] cap_debit;
-  logic signed [BUCKET_W-1:0] debit_min;
+  logic signed [BUCKET_W-1:0] cap;
+  logic signed [BUCKET_W-1:0] refill;
+  logic signed [BUCKET_W-1:0] capped;
+  logic signed [BUCKET_W-1:0] debited;
+  logic signed [BUCKET_W-1:0] floor;
 
-  assign cap          = {sched_cfg_i.bucket_depth, TOKEN_FRAC'(0)};
-  assign refill       = {1'b0, level_q} + (LEVEL_W + 1)'(sched_cfg_i.bucket_rate);
-  assign refill_debit = BUCKET_W'(refill) - ONE_TOKEN;
-  assign cap_debit    = BUCKET_W'(cap) - ONE_TOKEN;
-  assign debit_min    = (refill_debit > cap_debit) ? cap_debit : refill_debit;
+  assign cap     = BUCKET_W'({sched_cfg_i.bucket_depth, TOKEN_FRAC'(0)});
+  assign refill  = BUCKET_W'(level_q) + BUCKET_W'(sched_cfg_i.bucket_rate);
+  assign capped  = (refill > cap) ? cap : refill;
+  assign debited = capped - ONE_TOKEN;
+  assign floor   = ev_keep_q ? -BUCKET_W'({ev_debt_q, TOKEN_FRAC'(0)}) : '0;
 
   always_comb begin
     if (sched_cfg_i.bucket_depth != depth_q) begin
-      level_d = cap;
+      level_d = LEVEL_W'(cap);
+    end else if (ev_latency_q && debited < floor) begin
+      level_d = LEVEL_W'((capped < floor) ? capped : floor);
     end else if (ev_latency_q) begin
-      level_d = (debit_min < 0) ? '0 : LEVEL_W'(debit_min);
+      level_d = LEVEL_W'(debited);
     end else begin
-      level_d = (refill > (LEVEL_W + 1)'(cap)) ? cap : LEVEL_W'(refill);
+      level_d = LEVEL_W'(capped);
     end
   end
 
@@ -627,6 +685,7 @@ module qld_share
         count_q.occ1_issue <= count_q.occ1_issue + PERF_W'(ev_occ1_q && ev_issue_q);
         count_q.occ2       <= count_q.occ2 + PERF_W'(ev_occ2_q);
         count_q.occ2_issue <= count_q.occ2_issue + PERF_W'(ev_occ2_q && ev_issue_q);
+        count_q.held       <= count_q.held + PERF_W'(ev_held_q);
       end
       for (int q = 0; q < NUM_QUEUES; q++) begin
         charged_q[q] <= charged_q[q] + PERF_W'(charge[q]);
@@ -701,13 +760,15 @@ module qld_share
   `QLD_ASSERT(a_credit_in_round, credited != '0 |-> round_q)
   `QLD_ASSERT(a_credit_backlogged, (credited & ~backlog_q) == '0)
   `QLD_ASSERT(a_forfeit_apart, (forfeit & credited) == '0)
-  `QLD_ASSERT(a_bucket_cap, level_q <= cap || sched_cfg_i.bucket_depth != depth_q)
+  `QLD_ASSERT(a_bucket_cap, BUCKET_W'(level_q) <= cap || sched_cfg_i.bucket_depth != depth_q)
   `QLD_ASSERT_KNOWN(a_order_known, {ctx_ahead_o, queue_ahead_o})
   `QLD_ASSERT_KNOWN(a_tokens_known, tokens_o)
   `QLD_COVER(c_round, round_q)
   `QLD_COVER(c_forfeit, |forfeit)
-  `QLD_COVER(c_bucket_empty_debit, ev_latency_q && level_q < LEVEL_W'(ONE_TOKEN))
-  `QLD_COVER(c_bucket_full, level_q == cap && cap != '0)
+  `QLD_COVER(c_bucket_empty_debit, ev_latency_q && !ev_keep_q && level_q < LEVEL_W'(ONE_TOKEN))
+  `QLD_COVER(c_bucket_debt, ev_latency_q && ev_keep_q && level_q < 0)
+  `QLD_COVER(c_bucket_debt_floor, ev_latency_q && ev_keep_q && debited < floor)
+  `QLD_COVER(c_bucket_full, BUCKET_W'(level_q) == cap && cap != '0)
   `QLD_COVER(c_bucket_refill, sched_cfg_i.bucket_depth != depth_q)
 `endif
 

@@ -174,7 +174,7 @@ module qld_top
   perf_t                                                     perf;
   logic         [NUM_QUEUES-1:0][     PERF_W-1:0]            perf_charged;
   logic         [NUM_QUEUES-1:0][  DEFICIT_W-1:0]            queue_deficit;
-  logic         [   TOKEN_W-1:0]                             tokens;
+  logic         [   TOKEN_W+1:0]                             tokens;
 
   // ---------------------------------------------------------------------------
   // Intake and scheduling

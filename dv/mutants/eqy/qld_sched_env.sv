@@ -44,6 +44,7 @@ module qld_sched_env
     input  logic         seq_ready_i,
     input  logic         seq_ready_next_i,
     input  slot_meta_t   slot_i,
+    input  logic         give_up_i,
     input  logic         abandon_valid_i,
     input  tag_t         abandon_tag_i,
     input  logic         pass_result_valid_i,
@@ -67,7 +68,7 @@ module qld_sched_env
     output perf_t                                 perf_o,
     output logic  [NUM_QUEUES-1:0][   PERF_W-1:0] charged_o,
     output logic  [NUM_QUEUES-1:0][DEFICIT_W-1:0] deficit_o,
-    output logic  [   TOKEN_W-1:0]                tokens_o
+    output logic  [   TOKEN_W+1:0]                tokens_o
 );
 
   // ---------------------------------------------------------------------------
@@ -122,6 +123,7 @@ module qld_sched_env
       .seq_ready_i        (seq_ready_i),
       .seq_ready_next_i   (seq_ready_next_i),
       .slot_i             (slot_i),
+      .give_up_i          (give_up_i),
       .abandon_valid_i    (abandon_valid_i),
       .abandon_tag_i      (abandon_tag_i),
       .pass_result_valid_i(pass_result_valid_i),

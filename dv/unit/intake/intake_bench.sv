@@ -104,7 +104,7 @@ module intake_bench
   perf_t                                                    perf;
   logic        [NUM_QUEUES-1:0][     PERF_W-1:0]            charged;
   logic        [NUM_QUEUES-1:0][  DEFICIT_W-1:0]            deficit;
-  logic        [   TOKEN_W-1:0]                             tokens;
+  logic        [   TOKEN_W+1:0]                             tokens;
   logic                                                     stray;
   logic                                                     load_end_valid;
   reason_e                                                  load_end_reason;
@@ -411,7 +411,7 @@ module intake_bench
       'h0800:  found.name = R_PERF_CTRL;
       default: ;
     endcase
-    if (a >= 'h0804 && a <= 'h0820) begin
+    if (a >= 'h0804 && a <= 'h0824) begin
       found.name  = R_PERF_COUNT;
       found.index = (a - 'h0804) / 4;
     end
@@ -550,7 +550,7 @@ module intake_bench
       R_QUANTUM:       value = 32'(m_sched.quantum);
       R_BUCKET_RATE:   value = 32'(m_sched.bucket_rate);
       R_BUCKET_DEPTH:  value = 32'(m_sched.bucket_depth);
-      R_BUCKET_LEVEL:  value = 32'(tokens);
+      R_BUCKET_LEVEL:  value = 32'($signed(tokens));
       R_STALL_PASSES:  value = 32'(m_sched.stall_passes);
       R_LOAD_TIMEOUT:  value = 32'(m_sched.load_timeout);
       R_ABORT:         value = '0;
@@ -750,7 +750,7 @@ module intake_bench
       return chance(50) ? A_STALL_PASSES : A_LOAD_TIMEOUT;
     end else if (pick < 76) begin
       data = value & 32'h3;
-      return A_PERF_CTRL + (chance(50) ? 16'(4 * below(9)) : 16'd0);
+      return A_PERF_CTRL + (chance(50) ? 16'(4 * below(10)) : 16'd0);
     end else if (pick < 80) begin
       data = value;
       return chance(50) ? A_PERF_CHARGED + 16'(4 * q) : A_QUEUE_DEFICIT + 16'(4 * q);
@@ -887,7 +887,7 @@ module intake_bench
       perf    = perf_t'({8{next_random()}});
       charged = {NUM_QUEUES{next_random()}};
       deficit = {NUM_QUEUES{next_random()}};
-      tokens  = 16'(next_random());
+      tokens  = 18'(next_random());
       for (int x = 0; x < int'(NUM_CTX); x++) ctx_info[x].state = ctx_state_e'(below(5));
     end
 

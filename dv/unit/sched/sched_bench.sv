@@ -76,6 +76,7 @@ module sched_bench
     int      fail_after;
     bit      stopped;
     int      stop_cycle;
+    int      keep_from;
   } job_t;
 
   // ---------------------------------------------------------------------------
@@ -129,7 +130,7 @@ module sched_bench
   perf_t                                        perf;
   logic         [NUM_QUEUES-1:0][   PERF_W-1:0] charged;
   logic         [NUM_QUEUES-1:0][DEFICIT_W-1:0] deficit;
-  logic         [   TOKEN_W-1:0]                tokens;
+  logic         [   TOKEN_W+1:0]                tokens;
 
   qld_sched #(
       .NUM_CTX   (NUM_CTX),
@@ -337,6 +338,8 @@ module sched_bench
   bit         ref_ev_issue;
   int         ref_ev_queue;
   bit         ref_ev_latency;
+  bit         ref_ev_keep;
+  longint     ref_ev_debt;
   bit         ref_ev_occ1;
   bit         ref_ev_occ2;
   longint     ref_count         [ PERF_REGS];
@@ -478,12 +481,18 @@ module sched_bench
     return int'(value);
   endfunction
 
+  // A latency job that started pass 0 with priority keeps it to its end
+  function automatic bit kept(int job);
+    return jobs[job].keep_from >= 0 && cycle >= jobs[job].keep_from;
+  endfunction
+
   // Latency class with tokens for a pass of its code, as seen by a pick in
   // the cycle after token_at
   function automatic bit urgent(int c, int token_at);
     int job;
     job = ctx_job[c];
-    return job >= 0 && jobs[job].latency && ref_tokens_hist[token_at] >= code_slots[jobs[job].code];
+    return job >= 0 && jobs[job].latency && (ref_tokens_hist[token_at] >= code_slots[jobs[job].code]
+        || kept(job));
   endfunction
 
   // A pass of the job is in flight and its result will be a decision
@@ -501,8 +510,8 @@ module sched_bench
     job = ctx_job[c];
     if (job < 0) return -(longint'(1) << 40);
     key = saturate(ref_deficit_hist[deficit_at][jobs[job].queue]);
-    return (jobs[job].latency && ref_tokens_hist[token_at] >= code_slots[jobs[job].code] ?
-        (longint'(1) << 20) : 0) + longint'(key);
+    return (jobs[job].latency && (ref_tokens_hist[token_at] >= code_slots[jobs[job].code]
+        || kept(job)) ? (longint'(1) << 20) : 0) + longint'(key);
   endfunction
 
   // Weights fall by a few checks a pass, sometimes rise, and reach zero at a
@@ -614,6 +623,8 @@ module sched_bench
     ref_ev_issue      = 1'b0;
     ref_ev_queue      = 0;
     ref_ev_latency    = 1'b0;
+    ref_ev_keep       = 1'b0;
+    ref_ev_debt       = 0;
     ref_ev_occ1       = 1'b0;
     ref_ev_occ2       = 1'b0;
     ref_level         = 0;
@@ -1274,6 +1285,9 @@ module sched_bench
       expect_self_at = -1;
       seen_hold++;
     end
+    if (p == 0 && jobs[job].keep_from < 0 && ctx_priority(c, token_at, deficit_at) >= (longint'(1) << 20)) begin
+      jobs[job].keep_from = cycle + 1;
+    end
     seen_chase += pass_cmd.chase;
     seen_from_s += (pass_cmd.f_src == FSRC_S);
     if (ctx_priority(c, token_at, deficit_at) >= (longint'(1) << 20)) seen_latency_pick++;
@@ -1522,12 +1536,13 @@ module sched_bench
     int     occupied_count;
     int     issue_job;
     longint next_level;
+    longint floor;
     longint cap;
     bit     occupied_now   [   NUM_CTX];
 
     // Registered outputs against the model of the previous cycle
-    check(int'(tokens) == int'(ref_level >> TOKEN_FRAC), $sformatf(
-          "BUCKET_LEVEL %0d, expected %0d", tokens, ref_level >> TOKEN_FRAC));
+    check(int'($signed(tokens)) == int'(ref_level >>> TOKEN_FRAC), $sformatf(
+          "BUCKET_LEVEL %0d, expected %0d", $signed(tokens), ref_level >>> TOKEN_FRAC));
     if (snap_taken) begin
       for (int q = 0; q < NUM_QUEUES; q++) begin
         check($signed(deficit[q]) == int'(snap_deficit[q]), $sformatf(
@@ -1645,13 +1660,17 @@ module sched_bench
     next_level = ref_level + RATE;
     if (next_level > cap) next_level = cap;
     if (ref_ev_latency) begin
-      next_level -= (1 << TOKEN_FRAC);
-      if (next_level < 0) next_level = 0;
+      floor = ref_ev_keep ? -(ref_ev_debt << TOKEN_FRAC) : 0;
+      if (next_level - (1 << TOKEN_FRAC) < floor) begin
+        if (next_level > floor) next_level = floor;
+      end else begin
+        next_level -= (1 << TOKEN_FRAC);
+      end
     end
     if (!ref_depth_seen) next_level = cap;
     ref_depth_seen = 1'b1;
     ref_level = next_level;
-    ref_tokens_hist[h] = int'(ref_level >> TOKEN_FRAC);
+    ref_tokens_hist[h] = int'(ref_level >>> TOKEN_FRAC);
 
     // Events of this cycle
     issue_job = job_of_tag(slot.tag);
@@ -1662,6 +1681,8 @@ module sched_bench
     ref_ev_issue   = slot.valid;
     ref_ev_queue   = (slot.valid && issue_job >= 0) ? jobs[issue_job].queue : 0;
     ref_ev_latency = slot.valid && issue_job >= 0 && jobs[issue_job].latency;
+    ref_ev_keep    = issue_job >= 0 && kept(issue_job);
+    ref_ev_debt    = issue_job >= 0 ? (jobs[issue_job].iter_cap + 1) * code_slots[slot.code] : 0;
     ref_ev_occ1    = occupied_count == 1;
     ref_ev_occ2    = occupied_count >= 2;
     check(!slot.valid || issue_job >= 0, "slot issued for a tag with no job");
@@ -1692,6 +1713,7 @@ module sched_bench
         record.iter_cap   = between(0, 6);
         record.seq        = next_seq[q];
         record.ctx        = -1;
+        record.keep_from  = -1;
         record.sense      = chance_ppm(SOFT_PCT * 10000) ? between(1, 3) : 0;
         record.fail       = REASON_NONE;
         record.head_reason = REASON_NONE;
