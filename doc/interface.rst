@@ -614,7 +614,8 @@ another belong to the same cycle. A context is occupied from the cycle in which
 the first slot of its first pass issues to the decision of its final pass. A
 chased pass 0 therefore counts as occupied while its load completes, and a
 context that is loading with no pass started, or done and waiting for output,
-is not occupied. The control bits are given in Table 14.
+is not occupied. PERF_HELD counts held passes as section 8.2 defines them. The
+control bits are given in Table 14.
 
 .. table:: Table 14. PERF_CTRL register
 
@@ -795,13 +796,59 @@ deficit and keeps a negative one. The credit granted therefore always equals
 the slots charged, plus the credit forfeited, plus the sum of the deficits.
 
 At every pass boundary the next pass is chosen among the contexts that can
-start at once. A latency-class context goes first while the token bucket holds
-at least one pass of slots of its code, and it then keeps the pipeline for its
-following passes while the bucket still holds a pass of slots at each
-decision. Otherwise the context whose queue has the largest deficit goes first.
-The token bucket gains BUCKET_RATE / 256 slots every cycle up to BUCKET_DEPTH
-and loses one slot for every latency-class slot issued, down to zero. A write
-to BUCKET_DEPTH also fills the bucket to the new depth.
+start at once. In the rules below, S is the slot count of the code of a
+context (CODE_SLOTS of its code slot) and H the hold of that code. A context of
+a latency-class queue has priority while the token bucket holds at least S
+slots, and a latency job that starts pass 0 with priority keeps it until the
+job ends, whatever the bucket holds. The order of a pick is given in Table 17.
+
+.. table:: Table 17. Pass pick order
+
+   ===  ============================================================================
+   #    Rule
+   ===  ============================================================================
+   1    A context with priority goes ahead of one without
+   2    Then the context whose queue has the larger deficit goes first
+   3    Then round-robin order after the context of the latest pass start
+   ===  ============================================================================
+
+A context whose pass has ended and whose decision is pending can hold the
+pipeline idle, and it then starts its next pass after the self-loop turnaround
+of 14 + H cycles. This is a held pass. The context holds while one of the
+conditions of Table 18 applies, and any other context that can start goes at
+once when none applies. A hold ends without a pass when the decision ends the
+job. The deficits compared are saturated to -32,768 to 32,767 slots and can be
+up to four cycles old.
+
+.. table:: Table 18. Held passes
+
+   ===================  ===========================================================
+   Context              Holds while
+   ===================  ===========================================================
+   Latency, priority    Always, except in the cycle in which its chased pass is
+                        given up (section 8.3)
+   Any other            Its queue's deficit exceeds that of the queue of every
+                        other context that can start by more than S, at least one
+                        such context exists and none has priority, the pass in
+                        flight is below iter_cap, and no abort of its queue waits
+   ===================  ===========================================================
+
+PERF_HELD counts the held passes that start after at least one cycle in which
+the pipeline was free and another context could have started. A held pass of
+the default code costs 14 idle cycles, so back-to-back held passes issue 144 of
+every 158 cycles (91.1%), and a queue that holds one context can take more than
+every other pass and make up the passes it lost while its next job loaded.
+
+The token bucket level is a signed number of slots with eight fraction bits.
+Every cycle it gains BUCKET_RATE / 256 slots up to BUCKET_DEPTH, and every
+latency-class slot issued takes one slot. The debit of a job that keeps
+priority may take the level down to -(iter_cap + 1) x S, which is the job's
+capped passes in slots, and the debit of any other latency job stops at zero.
+A debit that would pass its limit leaves the level at that limit, or unchanged
+when the level is already below it. BUCKET_LEVEL reads the level in whole
+slots, rounded down, as a signed value. A write to BUCKET_DEPTH fills the
+bucket to the new depth. No context gains priority from the bucket until the
+level is back at S, so the bucket rate still limits latency work over time.
 
 8.3 Chasing
 -----------
@@ -812,7 +859,11 @@ with the loader and ends no earlier than a pass started after the load. A slot
 issues only once its block column has been written, and a bubble issues
 otherwise. A chased pass that has issued 32 bubbles in total is abandoned and
 run again from its first slot once the load is complete, so a paused or
-interleaved load costs the pipeline at most 32 idle cycles.
+interleaved load costs the pipeline at most 32 idle cycles. The abandoned pass
+ends with a closing slot that carries no circulant, and the next pass may start
+in the cycle after it. While the load stays paused the other contexts run and
+are staged as usual. Once the load is complete, the job's pass 0 goes at the
+next pass boundary like any latency pass 0 with priority.
 
 The sense source must send the segments of a pending latency-class load ahead
 of those of other loads at every segment boundary. A source that interleaves
@@ -861,8 +912,12 @@ first at segment boundaries (section 8.3), and bulk passes are of the default
 code's 144 slots. A bulk code whose pass is longer than 144 slots adds the
 excess of its pass over 144 slots to the bound, because the latency job can
 wait for a whole bulk pass at its first boundary. The token bucket must hold
-at least one pass of the latency job's code when the job arrives, and the
-bound applies to a job accepted while SCHED_STATUS bit 0 reads 1.
+at least one pass of the latency job's code when the job arrives, so that the
+job starts pass 0 with priority and keeps it to its end (section 8.2). That
+holds for any BUCKET_DEPTH of at least one pass. The bound applies to a job
+accepted while SCHED_STATUS bit 0 reads 1, and it makes no assumption about
+bank S, because a restore that is still running when a latency pass 0 with
+priority waits to start is cancelled and made again later.
 
 9. Job Ends, Abort and Reset
 ============================

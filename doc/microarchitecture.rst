@@ -92,8 +92,14 @@ a pass. A pass_start_i accepted in that cycle is also the cycle of f_load_o, and
 the first slot of the new pass follows in the next cycle, so two passes can run
 back to back. A chased pass can stall, so qld_sched does not count slots to find
 the end of a pass. qld_seq drives seq_ready_next_o high in the cycle in which it
-forms the last slot of a pass, or when it is idle, and qld_sched makes its pick
-in that cycle and registers pass_start_o for the next.
+forms the last slot of a running pass, or when no pass runs, and qld_sched
+makes its pick in that cycle and registers pass_start_o for the next.
+seq_ready_next_o is formed from the registers of qld_seq, its code-table
+flops and load_cols_i alone. It does not see a pass that starts in the same
+cycle, so pass_start_i never returns to the pick of qld_sched in one cycle.
+qld_sched therefore makes no pick in a cycle in which pass_start_o is high.
+Only a pass of one slot ends in its start cycle, and it is followed by one idle
+cycle.
 
 The pass result of pass p is valid in cycle 12 + H after its last slot.
 qld_sched raises pass_start_o for the same context in cycle 13 + H at the
@@ -355,6 +361,13 @@ holds a clean copy, so S is not marked as holding the drained state. A restore
 starts only in a cycle with no pass start, pass result, take, abort or load
 end, because each of these can end a job and cancel a transfer.
 
+A restore is also cancelled while a latency-class pass 0 with priority waits
+to start (restore_stop_i). That pass must take B at the next boundary, and a
+restore running there would hold it off for a whole bulk pass. For the same
+cycle, qld_sched counts S as free for a take when the only transfer in it is
+the restore being cancelled. The staged context keeps its state in its save
+RAM and is restored again later.
+
 5. Fair Share
 =============
 
@@ -407,27 +420,43 @@ Table 6 gives the age of each input when a pick is made.
    Admission key, deficit term      Four to NUM_QUEUES + 5 cycles
    Admission key, held contexts     Two cycles
    Token bucket level               Two cycles
+   Owed comparison (held passes)    Four cycles, from the same 16-bit keys
    Last winner (round robin)        One cycle
    ===============================  ====================================================
 
 A context ranks by its latency class while the bucket holds at least the slot
-count of its code, then by the key of its queue, then in round-robin order after
+count of its code or its job keeps priority, then by the key of its queue, then in round-robin order after
 the last pass start. Queues rank by admission key, then in round-robin order
 after the last admission. The stage pick uses the context order.
 
-A latency-class context that ranks first by the bucket keeps the pipeline while
-its pass result is pending. No other pass starts in that time, and the context
-starts its next pass in cycle 13 after its last slot, as a self-loop. Without
-this hold, a pass of another context would start at the boundary and the
-latency job would wait a whole pass for each of its iterations. The pipeline
-idles for the 14-cycle turnaround of each such pass, and the bucket bounds how
-many there are.
+A latency-class context with priority keeps the pipeline while its pass result
+is pending. No other pass starts in that time, and the context starts its next
+pass in cycle 13 + H after its last slot, as a self-loop. Without this hold, a
+pass of another context would start at the boundary and the latency job would
+wait a whole pass for each of its iterations. qld_sched sets keep_q for a
+latency context whose pass 0 starts with priority and clears it when the job
+ends, and qld_share ranks a kept context as if the bucket held a pass, so the
+job holds the pipeline at every boundary to its end. A chase that qld_seq
+gives up in the current cycle (give_up_i) holds nothing, so the next pass
+starts right after its closing slot.
 
-While a latency-class context with tokens waits to start pass 0 (loading or
-ready), no other context is staged, so no new restore starts in S. The
-latency pass needs S free to take B at the next boundary, and a restore begun
-late in a bulk pass runs past that boundary. The outgoing bulk context would
-then run again and hold the latency job off for a whole pass.
+A bulk context holds the pipeline the same way, as a held pass, when its queue
+is owed more than one pass of its code beyond the queue of every other
+candidate. qld_share registers that comparison for every pair of contexts as
+ctx_owed_o, from the 16-bit keys of the pick order, one cycle after the order
+matrix. qld_sched holds only against candidates without priority, and only
+while the pass in flight is below iter_cap and no abort of the queue waits.
+The hold is evaluated in every cycle, so a candidate that appears during the
+turnaround either waits or starts at once. A held pass is counted in PERF_HELD
+when the pipeline was free in at least one cycle while another candidate was
+kept waiting (blocked_q).
+
+While a latency-class context with priority waits to start pass 0 (loading or
+ready), no other context is staged, so no new restore starts in S, and a
+restore already running is cancelled (section 4.2). A latency job whose chase
+was given up and whose load is still paused does not stop staging, because its
+pass 0 cannot start before the load completes, and the bulk contexts can then
+keep alternating through S.
 
 5.4 Admission Keys
 ------------------
@@ -455,12 +484,15 @@ admission for those cycles.
 5.5 Token Bucket
 ----------------
 
-The level is kept in 1/256 slot. Each cycle it gains BUCKET_RATE, is capped at
-BUCKET_DEPTH slots, and loses one slot if a latency-class slot issued in the
-previous cycle, down to zero. The outcomes with and without the debit are formed
-in parallel. BUCKET_LEVEL reads the whole slots of the live level. The level
-resets to zero, and in the cycle after BUCKET_DEPTH changes it is set to the new
-depth, and the bucket starts full once it is programmed. Without this a 4,096-slot
+The level is a signed 26-bit value in 1/256 slot. Each cycle it gains
+BUCKET_RATE, is capped at BUCKET_DEPTH slots, and loses one slot if a
+latency-class slot issued in the previous cycle. The debit stops at zero, or at
+-(iter_cap + 1) x slots when the slot belongs to a context with keep_q set.
+That product is formed in the cycle of the slot and registered with the event.
+The outcomes with and without the debit are formed in parallel. BUCKET_LEVEL
+reads the whole slots of the live level, sign-extended. The level resets to
+zero, and in the cycle after BUCKET_DEPTH changes it is set to the new depth,
+and the bucket starts full once it is programmed. Without this a 4,096-slot
 bucket filling at half a slot per cycle would leave the first latency jobs after
 programming with no tokens for 8,192 cycles.
 
@@ -476,7 +508,8 @@ conservation identity. The occupancy of section 7.3 of the interface
 specification is kept per context in qld_sched: it is set by the first slot of
 pass 0 on slot_o and cleared by the final decision, and every issued slot falls
 in an occupied cycle. A chase counts from its first slot, and a chase that is
-given up clears the flag.
+given up clears the flag. PERF_HELD takes the held_pass pulse of qld_sched one
+cycle late, like the other events.
 
 6. Chasing
 ==========
@@ -525,7 +558,11 @@ idle cycles. Hold bubbles at the start of the pass (section 2.2) are not
 counted. In place of the next bubble, qld_seq issues a closing slot with no
 valid lane, block column 0, col_first, col_last and pass_last set, drops the
 table reads still returning and reports abandon_valid_o with the slot. The units behind see an ordinary pass end, and the
-state the partial pass wrote does no harm, as Table 7 shows.
+state the partial pass wrote does no harm, as Table 7 shows. qld_seq also
+drives give_up_o in the cycle of the closing slot's issue check, from
+registers alone, so qld_sched can start the next pass in the following cycle.
+In that cycle the chase no longer counts as live state, so the next pass sets
+no s_take_b for it, and a clean copy held in S stays usable.
 
 .. table:: Table 7. State written by a pass that is given up
 
