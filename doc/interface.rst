@@ -121,7 +121,8 @@ meet in one cycle are covered in section 7.5.
 A job waits in its queue until a free context admits it. Admission takes the
 head of a queue, so the jobs of one queue are admitted in order. The context
 then sends one sense request, loads the planes, decodes and, once the output
-of the job has been sent, becomes free again. Queues are independent, so jobs
+of the job has been sent, becomes free again. Section 8.1 gives which queue a
+free context admits and which contexts each class may use. Queues are independent, so jobs
 of different queues complete in any order.
 
 HARD and soft jobs (SOFT1 to SOFT3) are admitted alike, and the sense request
@@ -140,7 +141,9 @@ leave in sequence order whatever their results.
 -----------------
 
 For every admitted job the block raises one sense request. The request carries
-the load tag that every beat of the job must carry back. The generation of a
+the load tag that every beat of the job must carry back. The context of the tag
+is the context that admitted the job, and while the reserve of section 8.1 is
+in effect only a latency-class request names the highest context. The generation of a
 context's load is one more (modulo 16) than that of its previous load, so two
 loads of one context in a row never share a tag. A job that completes without
 a load (section 9.1) leaves the generation unchanged. The layout of the
@@ -751,32 +754,51 @@ context is reserved for latency-class jobs and no bulk job is admitted to it.
 The bit is set at reset. Firmware that runs no latency class clears it, and
 bulk jobs may then be admitted to every context. When the bit is set again, a
 bulk job that holds the highest context runs to its end, and no further bulk
-job is admitted there. SCHED_STATUS bit 0 reads 1 while the reserve bit is set
-and the highest context is free or holds a latency-class job, so it shows when
-the reserve is in effect again. Latency-class jobs may also take a shared
-context, but only while no bulk queue has a descriptor waiting, so latency
-work can never hold every context while bulk work waits.
+job is admitted there. A bulk admission picked in the decode cycle of the
+write that sets the bit still takes place.
 
-Within a class, heads are admitted in order of an admission key, largest
-first, and equal keys go in round-robin order after the last admission. The
-key is the deficit of the queue per unit of weight, less 1,024 slots per unit
-of weight for every context that holds a job of the queue that is loading,
-ready or decoding. A queue is therefore given contexts in proportion to its
-weight as well as to the credit it is owed, and a heavy queue holds enough
-contexts to take its share. The key is defined in Table 14.
+SCHED_STATUS bit 0 reads 1 while the reserve bit is set, the highest context
+is free or holds a latency-class job, and no bulk admission to the highest
+context is under way. It therefore shows when the reserve is in effect again,
+and once it reads 1 it stays 1 until the reserve bit is cleared.
 
-.. table:: Table 14. Admission key of a queue
+While the reserve is set, a latency-class job takes the reserved context when
+it is free. Latency-class jobs may also take any other context, but only while
+no bulk queue has a descriptor waiting, so latency work can never hold every
+context while bulk work waits. With the reserve cleared every context is
+shared in this way.
+
+Within a class, a queue that holds no context goes ahead of every queue that
+holds one. A queue holds a context while a job of the queue is loading, ready
+or decoding there, so a queue whose job has ended, or whose packet is still
+being sent, holds none. Within each group heads are admitted in order of the
+admission key of Table 17, largest first, and equal keys go in round-robin
+order after the last admission. The key is the deficit of the queue less
+1,024 slots for the job to be admitted and for every context the queue
+holds, per unit of weight.
+
+.. table:: Table 17. Admission key of a queue
 
    ======  ==================================================================
    Term    Definition
    ======  ==================================================================
    R       round(65,536 / W), where W is the weight of the queue
    D       Deficit of the queue, saturated to the range -524,288 to 524,287
-   N       Contexts holding a job of the queue that is loading, ready or
+   N       Contexts that hold a job of the queue that is loading, ready or
            decoding
-   Key     floor(D x R / 65,536) - floor(N x R / 64), saturated to the range
-           -32,768 to 32,767
+   Key     floor(D x R / 65,536) - floor((N + 1) x R / 64), saturated to the
+           range -32,768 to 32,767
    ======  ==================================================================
+
+As a result, every backlogged queue holds a context where the bulk contexts
+suffice. Where they do not, a queue whose job has ended keeps its context for
+its next job only while its key is above the key of every queue that waits
+without a context, and otherwise the waiting queue with the largest key takes
+it. A waiting queue gains credit up to 1,024 slots (section 8.2), where its key
+is 0 and above that of every queue owed less than 1,024 slots, so it is
+admitted at one of the next context releases and no queue waits without bound.
+A heavier queue owed the same deficit has the larger key, so the heaviest
+queues tend to keep their contexts and the lightest take turns.
 
 The D term of each queue is refreshed once every NUM_QUEUES cycles, so an
 admission can see a deficit up to NUM_QUEUES + 5 cycles old. N is two or
@@ -788,11 +810,17 @@ shows in N.
 
 Every issued slot is charged to the queue of its job, latency class included,
 and lowers that queue's deficit by one. A queue is backlogged while it has a
-descriptor waiting or a job admitted and not yet decided. When no backlogged
-queue has a positive deficit, a round begins and every backlogged queue gains
-weight x QUANTUM slots. A queue that stops being backlogged forfeits a positive
-deficit and keeps a negative one. The credit granted therefore always equals
-the slots charged, plus the credit forfeited, plus the sum of the deficits.
+descriptor waiting or a job admitted and not yet decided. A round begins when
+some queue is backlogged and no queue that holds a context (section 8.1) has a
+positive deficit. A queue waiting without a context does not hold a round
+back, because it cannot be charged. In a round every backlogged queue that
+holds a context gains weight x QUANTUM slots. A backlogged queue that holds no
+context gains the smaller of weight x QUANTUM and 1,024 slots less its deficit,
+where a negative deficit counts as zero and a deficit of 1,024 or more gains
+nothing. A queue that stops being backlogged forfeits a positive deficit and
+keeps a negative one. Credit held back by the 1,024-slot cap is not granted,
+so the credit granted always equals the slots charged, plus the credit
+forfeited, plus the sum of the deficits.
 
 At every pass boundary the next pass is chosen among the contexts that can
 start at once. A latency-class context goes first while the token bucket holds
@@ -870,10 +898,10 @@ bound applies to a job accepted while SCHED_STATUS bit 0 reads 1.
 9.1 Job Outcomes
 ----------------
 
-A job ends in one of the ways of Table 14. The job keeps its context until
+A job ends in one of the ways of Table 18. The job keeps its context until
 its packet has been sent. A status beat alone carries no data beats.
 
-.. table:: Table 14. Job outcomes
+.. table:: Table 18. Job outcomes
 
    ==============================================  ==============  ===========  ==========================
    Event                                           result          reason       Packet
@@ -898,11 +926,11 @@ runs to its end and its result is discarded.
 ---------------
 
 A write of q to ABORT ends every job of queue q that was accepted before the
-write, and only those. Each job ends once, with the outcome of Table 15 for
+write, and only those. Each job ends once, with the outcome of Table 19 for
 the state it is in when the abort reaches the scheduler. Jobs of other queues
 are not affected, and no context of another queue is freed early.
 
-.. table:: Table 15. Outcome of a queue abort
+.. table:: Table 19. Outcome of a queue abort
 
    ====================================================  ==================================================
    State of the job                                      Outcome
@@ -924,10 +952,10 @@ are not affected, and no context of another queue is freed early.
    Packet started                                        The packet is sent whole with the job's own result
    ====================================================  ==================================================
 
-Table 16 gives the outcome where the abort meets another event of the same
+Table 20 gives the outcome where the abort meets another event of the same
 job in one cycle.
 
-.. table:: Table 16. Abort meeting another event
+.. table:: Table 20. Abort meeting another event
 
    ================================================  ==================================================
    Event in the abort cycle                          Outcome

@@ -363,19 +363,28 @@ end, because each of these can end a job and cancel a transfer.
 
 qld_share keeps a signed 32-bit deficit per queue. A slot on slot_o is charged
 in the next cycle to the queue of its context, and the deficit falls by one in
-the cycle after that. The backlog of every queue is formed from the queue heads
-and the context table and registered. A round is decided from the registered
-backlog and the registered deficits: when some queue is backlogged and no
-backlogged queue has a positive deficit, the credit weight x QUANTUM of every
-backlogged queue is registered, and all deficits take it together in the next
-cycle. The decision sees the deficits before that credit lands, so a round is
-never decided in the cycle that applies the previous one. A queue that leaves
-the backlog forfeits a positive deficit in the cycle after it leaves.
+the cycle after that. The backlog of every queue and whether it holds a
+context (a job loading, ready or decoding) are formed from the queue heads and
+the context table and registered. A round is decided from these registers and
+the registered deficits: when some queue is backlogged and no queue that holds
+a context has a positive deficit, the credit of every backlogged queue is
+registered, and all deficits take it together in the next cycle. The decision
+sees the deficits before that credit lands, so a round is never decided in the
+cycle that applies the previous one. A queue that leaves the backlog forfeits
+a positive deficit in the cycle after it leaves.
+
+A queue that holds a context is credited weight x QUANTUM. A queue that holds
+none is credited the smaller of weight x QUANTUM and its room below the
+1,024-slot cap, 1,024 less its deficit with a negative deficit counted as
+zero. The cap is a power of two, so the room is formed from the sign, the
+bits above bit 9 and the low ten bits of the deficit, and its compare with the
+24-bit credit fits in the cycle of the round decision. a_wait_cap checks that
+a queue credited while waiting never passes the cap.
 
 The credit of each queue is kept in a table and recomputed for one queue per
 cycle by one shared multiplier. A change of a weight or of QUANTUM reaches the
-table within NUM_QUEUES + 2 cycles. A positive deficit never exceeds one
-credit, which fits in 24 bits.
+table within NUM_QUEUES + 2 cycles. A positive deficit never exceeds the larger
+of one credit and 1,024 slots, which fits in 24 bits.
 
 5.2 Credit Totals
 -----------------
@@ -412,8 +421,8 @@ Table 6 gives the age of each input when a pick is made.
 
 A context ranks by its latency class while the bucket holds at least the slot
 count of its code, then by the key of its queue, then in round-robin order after
-the last pass start. Queues rank by admission key, then in round-robin order
-after the last admission. The stage pick uses the context order.
+the last pass start. Queues rank first by whether they hold no context, then
+by admission key, then in round-robin order after the last admission. The stage pick uses the context order.
 
 A latency-class context that ranks first by the bucket keeps the pipeline while
 its pass result is pending. No other pass starts in that time, and the context
@@ -432,27 +441,68 @@ then run again and hold the latency job off for a whole pass.
 5.4 Admission Keys
 ------------------
 
-Admission by deficit alone gave whole contexts to whichever queue was owed
-most at the moment a context freed. Pass picks keep the deficits of the
-backlogged queues close together, so that choice was close to random. A queue
-of weight 1 could then hold both bulk contexts of a small build for two whole
-jobs, and a queue of weight 3 could hold one context of three and be held to
-half of the pipeline by the self-loop turnaround. The admission key therefore
-counts the contexts a queue already holds and divides by the weight, as
-section 8.1 of the interface specification defines it.
+A queue without a context falls behind for a whole job, so admission first
+keeps every backlogged queue in a context where the bulk contexts suffice. A
+queue that holds no context ranks ahead of every queue that holds one, and
+within each group the key counts the job to be admitted and the contexts
+already held at 1,024 slots each and divides by the weight, as section 8.1 of
+the interface specification defines it. The job term makes a heavy queue whose
+job has ended outrank a light waiting queue owed the same, and the 1,024-slot
+cap of the waiting credit brings the key of a waiting queue up to 0, so it
+outranks every queue owed less and its wait stays bounded.
 
 The quotient uses a constant table of round(65,536 / w) for every weight and
 the queue counter of the credit table. In the cycle a queue is selected, its
 deficit is saturated to 20 bits and registered with its reciprocal, and in the
 next cycle one 20 x 18 multiplier forms the deficit per unit of weight for that
 queue. The held term is the held count (at most NUM_CTX) times the stored
-reciprocal, shifted right by six bits, which is a few adders wide. It is
-formed every cycle from the live context table, subtracted and saturated to
-the 16-bit key, and registered. The order matrix is registered once more, so an admission reaches
-the pick two cycles after the context table changes, and qld_sched pauses
-admission for those cycles.
+reciprocal, shifted right by six bits, which is a few adders wide. The held
+count plus one (at most NUM_CTX + 1) is used, for the job to be admitted. The
+term is formed every cycle from the live context table, subtracted and
+saturated to the 16-bit key, and registered together with a flag for a queue
+that holds no context. The flag is the top bit of the queue's priority in the
+order matrix. The order matrix is registered once more, so an admission
+reaches the pick two cycles after the context table changes, and qld_admit
+pauses admission for those cycles.
 
-5.5 Token Bucket
+5.5 Admission Unit
+------------------
+
+qld_admit holds the admission pipeline of Table 7. It reads the queue heads,
+the queue and code-slot configuration, the context table and the order matrix
+of qld_share, and it returns one admission record (admit_t) to the context
+table of qld_sched.
+
+.. table:: Table 7. Admission pipeline
+
+   =====  ==================================================================
+   Cycle  Action
+   =====  ==================================================================
+   0      Heads that may be admitted, the class to serve and the lowest free
+          context open to each class are registered
+   1      The winner of the order matrix is picked (admit_go) and the queue,
+          context and class are registered
+   2      The head is popped and the context table takes the admission. The
+          sense request is registered for the next cycle
+   3, 4   No pick, until the admission shows in the keys and the free flags
+   =====  ==================================================================
+
+A pick also waits while the sense request of the previous admission is held
+by sreq_ready_i. A head with a reason, or one whose queue is aborted in the
+cycle of its pick or of its admission, is admitted as a record only: its
+context goes straight to DONE with no load and keeps its generation.
+
+The free contexts open to bulk jobs leave out the highest context while
+SCHED_CTRL bit 0 is set. Those registers are one cycle old at the pick, so a
+bulk pick of the highest context is also stopped by the live bit, and a write
+that sets the reserve takes effect for the pick in the next cycle. The status
+bit of SCHED_STATUS is formed in qld_admit from the reserve bit, the state and
+class of the highest context and an admission to it in flight, and it reaches
+the register file of qld_intake without a register. a_admit_class checks that
+a bulk admission to the highest context was picked with the reserve clear, and
+a_reserve_kept that the status stays set until the reserve is cleared.
+
+5.6 Token Bucket
 ----------------
 
 The level is kept in 1/256 slot. Each cycle it gains BUCKET_RATE, is capped at
@@ -464,7 +514,7 @@ depth, and the bucket starts full once it is programmed. Without this a 4,096-sl
 bucket filling at half a slot per cycle would leave the first latency jobs after
 programming with no tokens for 8,192 cycles.
 
-5.6 Counters
+5.7 Counters
 ------------
 
 The counters and their snapshot registers are in qld_share. A PERF_CTRL write
@@ -525,9 +575,9 @@ idle cycles. Hold bubbles at the start of the pass (section 2.2) are not
 counted. In place of the next bubble, qld_seq issues a closing slot with no
 valid lane, block column 0, col_first, col_last and pass_last set, drops the
 table reads still returning and reports abandon_valid_o with the slot. The units behind see an ordinary pass end, and the
-state the partial pass wrote does no harm, as Table 7 shows.
+state the partial pass wrote does no harm, as Table 8 shows.
 
-.. table:: Table 7. State written by a pass that is given up
+.. table:: Table 8. State written by a pass that is given up
 
    ======================  =================================================================
    State                   Why no later pass uses it
@@ -607,9 +657,9 @@ A pass result ends its job when the syndrome weight is 0, when the pass index
 equals iter_cap, when the stall rule holds, or when the job's queue has been
 aborted. The first three give CORRECTED, UNCORRECTABLE and STALLED in that
 order, and an abort overrides all three with ABORTED. qld_sched_stall keeps
-the stall state of Table 8 for every context.
+the stall state of Table 9 for every context.
 
-.. table:: Table 8. Stall state per context
+.. table:: Table 9. Stall state per context
 
    ==============  ========  =========================================================
    Register        Width     Meaning
@@ -628,11 +678,11 @@ no job decodes, because a decision close to the write may use either value.
 8.2 Job Ends
 ------------
 
-Every way a job ends sets its context to DONE with the record of Table 9. The
+Every way a job ends sets its context to DONE with the record of Table 10. The
 record fields iterations, flips and syn_weight are those of the final pass for
 a decision and 0 for ABORTED.
 
-.. table:: Table 9. Job ends in qld_sched
+.. table:: Table 10. Job ends in qld_sched
 
    ===================================  =====================  ====================================
    Event                                Record                 Context action
@@ -694,10 +744,10 @@ its context too, so its bit stays high until its record has left.
 
 unit-sched drives qld_sched with its own models of the sequencer, the loader,
 bank S control and qld_out, and checks every record against a termination
-rule written independently in the testbench. Table 10 lists the cases of this
+rule written independently in the testbench. Table 11 lists the cases of this
 section that it reaches in each run.
 
-.. table:: Table 10. Termination and abort cases in unit-sched
+.. table:: Table 11. Termination and abort cases in unit-sched
 
    ================================================  ==============================================
    Case                                              Check
@@ -723,11 +773,11 @@ fails.
 9.1 Beat Path
 -------------
 
-qld_llrmap takes one sense beat per cycle through the stages of Table 11. The
+qld_llrmap takes one sense beat per cycle through the stages of Table 12. The
 input buffer holds two beats, so s_axis_tready_o comes from flops alone and a
 channel RAM wait never reaches the stream port in the same cycle.
 
-.. table:: Table 11. Beat path
+.. table:: Table 12. Beat path
 
    ============  ==============================================================
    Stage         Work
@@ -752,10 +802,10 @@ timer, so beats of other loads that meet an error are never held or moved.
 
 While a soft load runs, every 4-bit channel entry holds merge state in place
 of an LLR. The merge state is the table index of the bit so far, the hard bit
-h above the count of soft planes that are 1 (bit 3 is 0). Table 12 gives the
+h above the count of soft planes that are 1 (bit 3 is 0). Table 13 gives the
 content of an entry after each plane, where sk is the bit of soft plane k.
 
-.. table:: Table 12. Channel entry during a load
+.. table:: Table 13. Channel entry during a load
 
    ==========  =========  ==============  ===================  ========================
    Sense mode  Plane 0    Plane 1         Plane 2              Plane 3
@@ -774,9 +824,9 @@ every mapping merge request, so qld_ctxmem needs no table of its own.
 
 The channel RAM of each context is split by column into an even bank and an
 odd bank of MAX_COLS / 2 words each. qld_llrmap sends one of the requests of
-Table 13 per beat.
+Table 14 per beat.
 
-.. table:: Table 13. Channel requests
+.. table:: Table 14. Channel requests
 
    ===========  ===============  =============  ===========================================
    Request      chan_wr_merge_i  chan_wr_map_i  Access
@@ -805,9 +855,9 @@ with halos.
 9.4 Load State
 --------------
 
-qld_llrmap keeps the registers of Table 14 for every context.
+qld_llrmap keeps the registers of Table 15 for every context.
 
-.. table:: Table 14. Load state per context
+.. table:: Table 15. Load state per context
 
    ==============  =========  ======================================================
    Register        Bits       Meaning
@@ -835,9 +885,9 @@ while the beat waits in the write stage is not written.
 9.5 Load End
 ------------
 
-Table 15 lists the loader's ports for load ends and dropped beats.
+Table 16 lists the loader's ports for load ends and dropped beats.
 
-.. table:: Table 15. Load end ports of qld_llrmap
+.. table:: Table 16. Load end ports of qld_llrmap
 
    ==================  =====  =========  =========================================================
    Port                Dir    Type       Function

@@ -29,6 +29,10 @@ module qld_admit
     input logic               abort_valid_i,
     input logic [QUEUE_W-1:0] abort_queue_i,
 
+    // Reserve control and status
+    input  logic reserve_i,
+    output logic reserve_effect_o,
+
     // Context states and generations
     /* verilator lint_off UNUSEDSIGNAL */
     input ctx_info_t [NUM_CTX-1:0] ctx_info_i,
@@ -122,6 +126,8 @@ module qld_admit
   logic        [NUM_QUEUES-1:0] latency_ready;
   logic                         bulk_waiting;
   logic                         latency_room;
+  logic                         reserved_open;
+  logic                         reserved_bulk;
   logic        [   NUM_CTX-1:0] shared_free;
   ctx_pick_t                    shared_pick;
   logic        [NUM_QUEUES-1:0] admit_cand;
@@ -147,15 +153,19 @@ module qld_admit
     assign queue_latency[q] = queue_cfg_i[q].latency;
   end
 
+  // The highest context is shared by every class while the reserve is off
   always_comb begin
-    shared_free           = is_free;
-    shared_free[RESERVED] = 1'b0;
+    shared_free = is_free;
+    if (reserve_i) begin
+      shared_free[RESERVED] = 1'b0;
+    end
   end
 
   // While bulk work waits, latency jobs are held to the reserved context so
   // that a stream of them cannot take every shared context
+  assign reserved_open = reserve_i && is_free[RESERVED];
   assign bulk_waiting  = |(queue_ok & ~queue_latency);
-  assign latency_room  = is_free[RESERVED] || (!bulk_waiting && (|shared_free));
+  assign latency_room  = reserved_open || (!bulk_waiting && (|shared_free));
   assign latency_ready = queue_ok & queue_latency & {NUM_QUEUES{latency_room}};
   assign shared_pick   = first_free(shared_free);
 
@@ -171,7 +181,7 @@ module qld_admit
       ready_latency_q <= latency_ready;
       ready_bulk_q    <= queue_ok & ~queue_latency & {NUM_QUEUES{|shared_free}};
       any_latency_q   <= |latency_ready;
-      latency_ctx_q   <= is_free[RESERVED] ? CTX_W'(RESERVED) : shared_pick.index;
+      latency_ctx_q   <= reserved_open ? CTX_W'(RESERVED) : shared_pick.index;
       bulk_ctx_q      <= shared_pick.index;
     end
   end
@@ -179,8 +189,11 @@ module qld_admit
   assign admit_cand = any_latency_q ? ready_latency_q : ready_bulk_q;
   assign admit_win = queue_wins(admit_cand);
   assign queue_pick = queue_encode(admit_win);
+  // The pick registers lag a reserve write by a cycle, so a bulk pick of the
+  // highest context is held back by the live bit
+  assign reserved_bulk = !any_latency_q && (bulk_ctx_q == CTX_W'(RESERVED)) && reserve_i;
   assign admit_go   = !adm_pend_q && (adm_hold_q == '0) && (!sreq_valid_o || sreq_ready_i)
-                      && queue_pick.found;
+                      && queue_pick.found && !reserved_bulk;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -287,6 +300,16 @@ module qld_admit
   assign admit_tbl_o   = adm_desc.llr_tbl;
 
   // ---------------------------------------------------------------------------
+  // Reserve status
+  // ---------------------------------------------------------------------------
+  // An admission in flight to the highest context counts as held by its class
+  logic adm_reserved;
+
+  assign adm_reserved = adm_pend_q && (adm_ctx_q == CTX_W'(RESERVED));
+  assign reserve_effect_o = reserve_i && (is_free[RESERVED] || ctx_info_i[RESERVED].latency)
+                            && !(adm_reserved && !adm_latency_q);
+
+  // ---------------------------------------------------------------------------
   // Sense request
   // ---------------------------------------------------------------------------
   logic       sreq_valid_q;
@@ -324,7 +347,9 @@ module qld_admit
   `QLD_ASSERT(a_one_queue, $onehot0(admit_win) && ((admit_cand != '0) == (admit_win != '0)))
   `QLD_ASSERT(a_pop_valid, (head_pop_o & ~head_valid_i) == '0)
   `QLD_ASSERT(a_admit_free, adm_pend_q |-> (admit_hot & ~is_free) == '0)
-  `QLD_ASSERT(a_admit_class, adm_pend_q |-> adm_latency_q || !admit_hot[RESERVED])
+  `QLD_ASSERT(a_admit_class, adm_pend_q && !adm_latency_q && admit_hot[RESERVED] |-> !$past
+                             (reserve_i))
+  `QLD_ASSERT(a_reserve_kept, reserve_effect_o && reserve_i |=> reserve_effect_o || !reserve_i)
   `QLD_ASSERT(a_record_no_load, adm_pend_q && adm_record |=> !sreq_valid_o)
   `QLD_ASSERT(a_shared_found, |shared_free |-> shared_pick.found)
   `QLD_ASSERT(a_admit_found, |admit_cand |-> queue_pick.found)
@@ -332,5 +357,7 @@ module qld_admit
   `QLD_ASSERT(a_no_admit_over_sreq, admit_valid_o |-> !sreq_valid_o)
   `QLD_COVER(c_abort_admit, adm_pend_q && adm_abort)
   `QLD_COVER(c_record_head, adm_pend_q && adm_record_q)
+  `QLD_COVER(c_bulk_reserved, adm_pend_q && !adm_latency_q && admit_hot[RESERVED])
+  `QLD_COVER(c_reserve_wait, reserve_i && !reserve_effect_o)
 
 endmodule

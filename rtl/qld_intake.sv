@@ -72,6 +72,7 @@ module qld_intake
     input  logic       [NUM_QUEUES-1:0][   PERF_W-1:0] charged_i,
     input  logic       [NUM_QUEUES-1:0][DEFICIT_W-1:0] deficit_i,
     input  logic       [   TOKEN_W-1:0]                tokens_i,
+    input  logic                                       reserve_effect_i,
 
     // Error events and records sent
     input logic                  stray_i,
@@ -139,6 +140,8 @@ module qld_intake
     REG_BUCKET_LEVEL,
     REG_STALL_PASSES,
     REG_LOAD_TIMEOUT,
+    REG_SCHED_CTRL,
+    REG_SCHED_STATUS,
     REG_ABORT,
     REG_ABORT_STATUS,
     REG_PERF_CTRL,
@@ -203,6 +206,8 @@ module qld_intake
           4'd11:   reg_sel = REG_BUCKET_LEVEL;
           4'd12:   reg_sel = REG_STALL_PASSES;
           4'd13:   reg_sel = REG_LOAD_TIMEOUT;
+          4'd14:   reg_sel = REG_SCHED_CTRL;
+          4'd15:   reg_sel = REG_SCHED_STATUS;
           default: reg_sel = REG_NONE;
         endcase
       end else if (paddr_i[15:6] == 10'h001) begin
@@ -318,8 +323,8 @@ module qld_intake
   always_comb begin
     write_error = (pstrb_i != 4'hF);
     unique case (reg_sel)
-      REG_ID, REG_BUILD, REG_CTX_BUSY, REG_STRAY_COUNT, REG_BUCKET_LEVEL, REG_ABORT_STATUS,
-      REG_QUEUE_LEVEL, REG_PERF_COUNT, REG_PERF_CHARGED, REG_QUEUE_DEFICIT:
+      REG_ID, REG_BUILD, REG_CTX_BUSY, REG_STRAY_COUNT, REG_BUCKET_LEVEL, REG_SCHED_STATUS,
+      REG_ABORT_STATUS, REG_QUEUE_LEVEL, REG_PERF_COUNT, REG_PERF_CHARGED, REG_QUEUE_DEFICIT:
       write_error = 1'b1;
       REG_LLR_TABLE: if (!llr_sign_ok) write_error = 1'b1;
       REG_QUEUE_CFG: if (pwdata_i[WEIGHT_LSB+:WEIGHT_W] == '0) write_error = 1'b1;
@@ -385,6 +390,8 @@ module qld_intake
       REG_BUCKET_LEVEL:  read_value[TOKEN_W-1:0] = tokens_i;
       REG_STALL_PASSES:  read_value[STALL_W-1:0] = sched_cfg_q.stall_passes;
       REG_LOAD_TIMEOUT:  read_value[TIMEOUT_W-1:0] = sched_cfg_q.load_timeout;
+      REG_SCHED_CTRL:    read_value[0] = sched_cfg_q.reserve;
+      REG_SCHED_STATUS:  read_value[0] = reserve_effect_i;
       REG_ABORT_STATUS:  read_value[NUM_QUEUES-1:0] = abort_busy;
       REG_QUEUE_CFG: begin
         read_value[0]                    = sel_queue_cfg.enable;
@@ -554,6 +561,7 @@ module qld_intake
       sched_cfg_q.bucket_depth <= '0;
       sched_cfg_q.stall_passes <= '0;
       sched_cfg_q.load_timeout <= TIMEOUT_RESET;
+      sched_cfg_q.reserve      <= 1'b1;
     end else if (reg_write) begin
       unique case (reg_sel)
         REG_QUEUE_CFG: begin
@@ -588,6 +596,7 @@ module qld_intake
         REG_BUCKET_DEPTH: sched_cfg_q.bucket_depth <= pwdata_i[TOKEN_W-1:0];
         REG_STALL_PASSES: sched_cfg_q.stall_passes <= pwdata_i[STALL_W-1:0];
         REG_LOAD_TIMEOUT: sched_cfg_q.load_timeout <= pwdata_i[TIMEOUT_W-1:0];
+        REG_SCHED_CTRL:   sched_cfg_q.reserve <= pwdata_i[0];
         default:          ;
       endcase
     end

@@ -188,6 +188,7 @@ package qld_pkg;
     logic [TOKEN_W-1:0]   bucket_depth;
     logic [TOKEN_W-1:0]   bucket_rate;
     logic [QUANTUM_W-1:0] quantum;
+    logic                 reserve;
   } sched_cfg_t;
 
   // ---------------------------------------------------------------------------

@@ -82,7 +82,8 @@ module qld_sched
     output perf_t                                 perf_o,
     output logic  [NUM_QUEUES-1:0][   PERF_W-1:0] charged_o,
     output logic  [NUM_QUEUES-1:0][DEFICIT_W-1:0] deficit_o,
-    output logic  [   TOKEN_W-1:0]                tokens_o
+    output logic  [   TOKEN_W-1:0]                tokens_o,
+    output logic                                  reserve_effect_o
 );
 
   // ---------------------------------------------------------------------------
@@ -268,27 +269,29 @@ module qld_sched
       .NUM_CTX   (NUM_CTX),
       .NUM_QUEUES(NUM_QUEUES)
   ) u_admit (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .head_valid_i (head_valid_i),
-      .head_desc_i  (head_desc_i),
-      .head_seq_i   (head_seq_i),
-      .head_reason_i(head_reason_i),
-      .head_pop_o   (head_pop_o),
-      .queue_cfg_i  (queue_cfg_i),
-      .code_cfg_i   (code_cfg_i),
-      .abort_valid_i(abort_valid_i),
-      .abort_queue_i(abort_queue_i),
-      .ctx_info_i   (ctx_q),
-      .queue_ahead_i(queue_ahead),
-      .adm_last_o   (adm_last),
-      .admission_o  (admission),
-      .admit_valid_o(admit_valid_o),
-      .admit_ctx_o  (admit_ctx_o),
-      .admit_tbl_o  (admit_tbl_o),
-      .sreq_valid_o (sreq_valid_o),
-      .sreq_ready_i (sreq_ready_i),
-      .sreq_o       (sreq_o)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .head_valid_i    (head_valid_i),
+      .head_desc_i     (head_desc_i),
+      .head_seq_i      (head_seq_i),
+      .head_reason_i   (head_reason_i),
+      .head_pop_o      (head_pop_o),
+      .queue_cfg_i     (queue_cfg_i),
+      .code_cfg_i      (code_cfg_i),
+      .abort_valid_i   (abort_valid_i),
+      .abort_queue_i   (abort_queue_i),
+      .reserve_i       (sched_cfg_i.reserve),
+      .reserve_effect_o(reserve_effect_o),
+      .ctx_info_i      (ctx_q),
+      .queue_ahead_i   (queue_ahead),
+      .adm_last_o      (adm_last),
+      .admission_o     (admission),
+      .admit_valid_o   (admit_valid_o),
+      .admit_ctx_o     (admit_ctx_o),
+      .admit_tbl_o     (admit_tbl_o),
+      .sreq_valid_o    (sreq_valid_o),
+      .sreq_ready_i    (sreq_ready_i),
+      .sreq_o          (sreq_o)
   );
 
   // ---------------------------------------------------------------------------

@@ -59,10 +59,13 @@ module qld_share
 
   // Admission keys are deficits per unit of weight. RECIP_FRAC fraction bits
   // of 1 / weight, HELD_SHIFT such that a held context counts 1,024 slots.
+  // WAIT_CAP is the most credit a queue gains while it holds no context.
   localparam int unsigned RECIP_FRAC = 16;
   localparam int unsigned RECIP_W = RECIP_FRAC + 1;
   localparam int unsigned HELD_SLOTS_LOG2 = 10;
   localparam int unsigned HELD_SHIFT = RECIP_FRAC - HELD_SLOTS_LOG2;
+  localparam int unsigned WAIT_CAP_LOG2 = 10;
+  localparam logic [DEFICIT_W-1:0] WAIT_CAP = DEFICIT_W'(1 << WAIT_CAP_LOG2);
   localparam int unsigned SCALED_W = 20;
   localparam int unsigned PRODUCT_W = SCALED_W + RECIP_W;
   localparam int unsigned HELD_W = clog2_min1(MAX_CTX + 1);
@@ -135,6 +138,7 @@ module qld_share
 
   // Contexts held undecided per queue
   logic [NUM_QUEUES-1:0][HELD_W-1:0] held;
+  logic [NUM_QUEUES-1:0]             holder;
 
   always_comb begin
     for (int q = 0; q < NUM_QUEUES; q++) begin
@@ -145,6 +149,7 @@ module qld_share
           held[q] = held[q] + 1'b1;
         end
       end
+      holder[q] = (held[q] != '0);
     end
   end
 
@@ -170,6 +175,7 @@ module qld_share
   logic                  ev_occ2_q;
   logic [NUM_QUEUES-1:0] backlog_q;
   logic [NUM_QUEUES-1:0] backlog_prev_q;
+  logic [NUM_QUEUES-1:0] holder_q;
   logic                  occ_any;
   logic                  occ_many;
 
@@ -185,6 +191,7 @@ module qld_share
       ev_occ2_q      <= 1'b0;
       backlog_q      <= '0;
       backlog_prev_q <= '0;
+      holder_q       <= '0;
     end else begin
       ev_issue_q     <= slot_i.valid;
       ev_queue_q     <= issue_queue;
@@ -193,6 +200,7 @@ module qld_share
       ev_occ2_q      <= occ_many;
       backlog_q      <= backlog;
       backlog_prev_q <= backlog_q;
+      holder_q       <= holder;
     end
   end
 
@@ -244,20 +252,44 @@ module qld_share
   // A round is decided one cycle ahead and its credits are registered, so the
   // deficits and the granted total take them in the same cycle. The check
   // sees the deficits before the credits land, so a round never follows a
-  // round directly.
+  // round directly. Only queues that hold a context can hold a round back,
+  // because a waiting queue cannot be charged.
   logic [NUM_QUEUES-1:0][DEFICIT_W-1:0] deficit_q;
   logic [NUM_QUEUES-1:0]                positive;
   logic [NUM_QUEUES-1:0]                leave;
   logic                                 round_next;
   logic                                 round_q;
   logic [NUM_QUEUES-1:0][ CREDIT_W-1:0] gain_q;
+  logic [NUM_QUEUES-1:0][ CREDIT_W-1:0] wait_gain;
 
   for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_positive
     assign positive[q] = !deficit_q[q][DEFICIT_W-1] && (deficit_q[q] != '0);
   end
 
   assign leave      = backlog_prev_q & ~backlog_q;
-  assign round_next = (backlog_q != '0) && ((backlog_q & positive) == '0) && !round_q;
+  assign round_next = (backlog_q != '0) && ((holder_q & positive) == '0) && !round_q;
+
+  // A waiting queue gains at most WAIT_CAP less its positive deficit. The cap
+  // is a power of two, so the room left needs only the low bits of the deficit.
+  for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_wait_gain
+    logic                   negative;
+    logic                   at_cap;
+    logic [WAIT_CAP_LOG2:0] room;
+
+    assign negative = deficit_q[q][DEFICIT_W-1];
+    assign at_cap   = !negative && (deficit_q[q][DEFICIT_W-2:WAIT_CAP_LOG2] != '0);
+
+    always_comb begin
+      if (negative) begin
+        room = (WAIT_CAP_LOG2 + 1)'(WAIT_CAP);
+      end else if (at_cap) begin
+        room = '0;
+      end else begin
+        room = (WAIT_CAP_LOG2 + 1)'(WAIT_CAP) - {1'b0, deficit_q[q][WAIT_CAP_LOG2-1:0]};
+      end
+      wait_gain[q] = (credit_q[q] > CREDIT_W'(room)) ? CREDIT_W'(room) : credit_q[q];
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -266,7 +298,11 @@ module qld_share
     end else begin
       round_q <= round_next;
       for (int q = 0; q < NUM_QUEUES; q++) begin
-        gain_q[q] <= (round_next && backlog[q]) ? credit_q[q] : '0;
+        if (round_next && backlog[q]) begin
+          gain_q[q] <= holder[q] ? credit_q[q] : wait_gain[q];
+        end else begin
+          gain_q[q] <= '0;
+        end
       end
     end
   end
@@ -320,11 +356,12 @@ module qld_share
   // ---------------------------------------------------------------------------
   // Admission keys
   // ---------------------------------------------------------------------------
-  // The key of a queue is its deficit per unit of weight, less 1,024 slots per
-  // unit of weight for each context it holds undecided, so a queue is admitted
-  // in proportion to its weight and not only to what it is owed. The quotient
-  // is refreshed for one queue a cycle behind the credit counter, while the
-  // held term uses the live count, so a new admission shows in the next key.
+  // The key of a queue is its deficit less 1,024 slots for the job it would
+  // start and for each context it holds undecided, per unit of weight. A queue
+  // that holds no context goes ahead of every queue that holds one. The
+  // quotient is refreshed for one queue a cycle behind the credit counter,
+  // while the held term uses the live count, so a new admission shows in the
+  // next key.
   logic signed [  SCALED_W-1:0]                  scaled_deficit;
   logic signed [  SCALED_W-1:0]                  div_deficit_q;
   logic        [   RECIP_W-1:0]                  div_recip_q;
@@ -332,6 +369,7 @@ module qld_share
   logic        [NUM_QUEUES-1:0][    RECIP_W-1:0] recip_q;
   logic signed [NUM_QUEUES-1:0][   SCALED_W-1:0] per_weight_q;
   logic signed [NUM_QUEUES-1:0][      KEY_W-1:0] adm_key_q;
+  logic        [NUM_QUEUES-1:0]                  idle_q;
   logic signed [NUM_QUEUES-1:0][     SCALED_W:0] adm_key;
   logic        [NUM_QUEUES-1:0][HELD_TERM_W-1:0] held_term;
   logic        [ DEFICIT_W-1:0]                  next_deficit;
@@ -355,7 +393,7 @@ module qld_share
     end
   end
 
-  assign next_recip = next_weight[7] ? RECIP_HIGH[next_weight[6:0]] : RECIP_LOW[next_weight[6:0]];
+  assign next_recip  = next_weight[7] ? RECIP_HIGH[next_weight[6:0]] : RECIP_LOW[next_weight[6:0]];
   assign div_product = div_deficit_q * $signed({1'b0, div_recip_q});
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -378,7 +416,8 @@ module qld_share
 
   always_comb begin
     for (int q = 0; q < NUM_QUEUES; q++) begin
-      held_term[q] = HELD_TERM_W'((HELD_TERM_W'(held[q]) * HELD_TERM_W'(recip_q[q])) >> HELD_SHIFT);
+      held_term[q] = HELD_TERM_W'((HELD_TERM_W'(held[q] + 1'b1) * HELD_TERM_W'(recip_q[q]))
+                                  >> HELD_SHIFT);
       adm_key[q] = {per_weight_q[q][SCALED_W-1], per_weight_q[q]} - (SCALED_W + 1)'(held_term[q]);
     end
   end
@@ -386,7 +425,9 @@ module qld_share
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       adm_key_q <= '0;
+      idle_q    <= '0;
     end else begin
+      idle_q <= ~holder;
       for (int q = 0; q < NUM_QUEUES; q++) begin
         if (adm_key[q][SCALED_W:KEY_W-1] == '0 || adm_key[q][SCALED_W:KEY_W-1] == '1) begin
           adm_key_q[q] <= adm_key[q][KEY_W-1:0];
@@ -411,7 +452,7 @@ module qld_share
   logic [NUM_QUEUES-1:0][       KEY_W:0] queue_prio;
 
   for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_queue_prio
-    assign queue_prio[q] = {1'b0, adm_key_q[q]};
+    assign queue_prio[q] = {idle_q[q], adm_key_q[q]};
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -664,6 +705,8 @@ module qld_share
   logic [    PERF_W-1:0] step_forfeited;
   logic [NUM_QUEUES-1:0] positive_small;
   logic [NUM_QUEUES-1:0] credited;
+  logic [NUM_QUEUES-1:0] wait_capped;
+  logic [NUM_QUEUES-1:0] deficit_over_cap;
 
   always_comb begin
     deficit_sum    = '0;
@@ -671,12 +714,22 @@ module qld_share
     step_granted   = '0;
     step_forfeited = '0;
     for (int q = 0; q < NUM_QUEUES; q++) begin
-      deficit_sum       = deficit_sum + deficit_q[q];
-      charged_sum       = charged_sum + charged_q[q];
-      step_granted      = step_granted + PERF_W'(gain_q[q]);
-      step_forfeited    = step_forfeited + forfeit_amount[q];
-      positive_small[q] = !positive[q] || (deficit_q[q] < DEFICIT_W'(1 << CREDIT_W));
-      credited[q]       = (gain_q[q] != '0);
+      deficit_sum         = deficit_sum + deficit_q[q];
+      charged_sum         = charged_sum + charged_q[q];
+      step_granted        = step_granted + PERF_W'(gain_q[q]);
+      step_forfeited      = step_forfeited + forfeit_amount[q];
+      positive_small[q]   = !positive[q] || (deficit_q[q] < DEFICIT_W'(1 << CREDIT_W));
+      credited[q]         = (gain_q[q] != '0);
+      deficit_over_cap[q] = !deficit_d[q][DEFICIT_W-1] && (deficit_d[q] > WAIT_CAP);
+    end
+  end
+
+  // Queues credited as waiting in this cycle's round
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wait_capped <= '0;
+    end else begin
+      wait_capped <= {NUM_QUEUES{round_next}} & backlog & ~holder;
     end
   end
 
@@ -701,6 +754,7 @@ module qld_share
   `QLD_ASSERT(a_credit_in_round, credited != '0 |-> round_q)
   `QLD_ASSERT(a_credit_backlogged, (credited & ~backlog_q) == '0)
   `QLD_ASSERT(a_forfeit_apart, (forfeit & credited) == '0)
+  `QLD_ASSERT(a_wait_cap, (wait_capped & credited & deficit_over_cap) == '0)
   `QLD_ASSERT(a_bucket_cap, level_q <= cap || sched_cfg_i.bucket_depth != depth_q)
   `QLD_ASSERT_KNOWN(a_order_known, {ctx_ahead_o, queue_ahead_o})
   `QLD_ASSERT_KNOWN(a_tokens_known, tokens_o)

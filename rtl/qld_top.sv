@@ -174,6 +174,7 @@ module qld_top
   logic         [NUM_QUEUES-1:0][     PERF_W-1:0]            perf_charged;
   logic         [NUM_QUEUES-1:0][  DEFICIT_W-1:0]            queue_deficit;
   logic         [   TOKEN_W-1:0]                             tokens;
+  logic                                                      reserve_effect;
 
   // ---------------------------------------------------------------------------
   // Intake and scheduling
@@ -228,6 +229,7 @@ module qld_top
       .charged_i        (perf_charged),
       .deficit_i        (queue_deficit),
       .tokens_i         (tokens),
+      .reserve_effect_i (reserve_effect),
       .stray_i          (stray),
       .load_end_valid_i (load_end_valid),
       .load_end_reason_i(load_end_reason),
@@ -237,7 +239,7 @@ module qld_top
   );
 
   // A status beat leaving ends one job of its queue
-  assign record_valid    = m_axis_tvalid_o && m_axis_tready_i && m_axis_tuser_o.status;
+  assign record_valid = m_axis_tvalid_o && m_axis_tready_i && m_axis_tuser_o.status;
 
   qld_sched #(
       .NUM_CTX   (NUM_CTX),
@@ -292,7 +294,8 @@ module qld_top
       .perf_o             (perf),
       .charged_o          (perf_charged),
       .deficit_o          (queue_deficit),
-      .tokens_o           (tokens)
+      .tokens_o           (tokens),
+      .reserve_effect_o   (reserve_effect)
   );
 
   // ---------------------------------------------------------------------------

@@ -160,7 +160,7 @@ void Bench::check_periphery() {
   expect_reg(REG_CODE_CTRL + code1, 0, "CODE_CTRL after disabling an idle slot");
 
   // unmapped and misaligned addresses read 0 with PSLVERR
-  for (uint32_t addr : {0x001Cu, 0x0038u, 0x0048u, 0x0001u, 0x0022u, 0x0310u + CODE_REG_STRIDE,
+  for (uint32_t addr : {0x001Cu, 0x004Cu, 0x0048u, 0x0001u, 0x0022u, 0x0310u + CODE_REG_STRIDE,
                         REG_CODE_TABLE + SLOT_STRIDE * MAX_CODE_SLOTS,
                         REG_CODE_TABLE + SLOT_STRIDE * 3 + 4 * 5,
                         REG_CODE_TABLE + 2 * CODE_TABLE_STRIDE}) {
@@ -172,7 +172,7 @@ void Bench::check_periphery() {
       fail(nullptr, text);
     }
   }
-  write_reg(0x0038, 1, true);
+  write_reg(0x004C, 1, true);
   write_reg(0x0026, 1, true);
 
   // read-only registers refuse writes

@@ -49,6 +49,14 @@ module sched_bench
   localparam int NO_VERSION = -1;
   localparam int VOID_VERSION = -2;
   localparam int WEIGHTS = 9;
+  localparam int WAIT_CAP = 1024;
+  localparam int TIER = 1 << 20;
+  localparam int RESERVE_PPM = 400;
+
+  // The credit table of qld_share refreshes one queue a cycle from its reset
+  // values, and rounds repeat while no queue holds a context, so descriptors
+  // arrive only once the table holds the configured credits
+  localparam int CREDIT_SETTLE = NUM_QUEUES + 4;
 
   typedef struct {
     int      queue;
@@ -96,6 +104,7 @@ module sched_bench
   logic                                         admit_valid;
   logic         [     CTX_W-1:0]                admit_ctx;
   logic         [     TBL_W-1:0]                admit_tbl;
+  logic                                         reserve_effect;
   logic                                         sreq_valid;
   logic                                         sreq_ready;
   sense_req_t                                   sreq;
@@ -183,7 +192,8 @@ module sched_bench
       .perf_o             (perf),
       .charged_o          (charged),
       .deficit_o          (deficit),
-      .tokens_o           (tokens)
+      .tokens_o           (tokens),
+      .reserve_effect_o   (reserve_effect)
   );
 
   // ---------------------------------------------------------------------------
@@ -247,35 +257,35 @@ module sched_bench
   // ---------------------------------------------------------------------------
   // Jobs, queues and contexts
   // ---------------------------------------------------------------------------
-  job_t       jobs              [         $];
-  int         fifo              [NUM_QUEUES] [         $];
-  int         next_seq          [NUM_QUEUES];
-  int         ctx_job           [   NUM_CTX];
-  int         release_at        [   NUM_CTX];
+  job_t       jobs                 [         $];
+  int         fifo                 [NUM_QUEUES] [         $];
+  int         next_seq             [NUM_QUEUES];
+  int         ctx_job              [   NUM_CTX];
+  int         release_at           [   NUM_CTX];
   bit         arrivals_open;
   int         jobs_done;
 
   // Loads
-  bit         loading           [   NUM_CTX];
-  int         load_start        [   NUM_CTX];
-  int         load_next         [   NUM_CTX];
-  int         written           [   NUM_CTX];
-  bit         done_sent         [   NUM_CTX];
-  tag_t       done_fifo         [         $];
-  reason_e    done_reason       [         $];
+  bit         loading              [   NUM_CTX];
+  int         load_start           [   NUM_CTX];
+  int         load_next            [   NUM_CTX];
+  int         written              [   NUM_CTX];
+  bit         done_sent            [   NUM_CTX];
+  tag_t       done_fifo            [         $];
+  reason_e    done_reason          [         $];
 
   // Syndrome weight of every pass of every job, WEIGHTS entries a job
-  int         weight_tab        [         $];
+  int         weight_tab           [         $];
 
   // Output model: when each finished context starts its packet
-  int         start_at          [   NUM_CTX];
-  int         due_at            [   NUM_CTX];
-  int         clear_at          [   NUM_CTX];
+  int         start_at             [   NUM_CTX];
+  int         due_at               [   NUM_CTX];
+  int         clear_at             [   NUM_CTX];
   int         abort_queue_now;
   int         close_ctx;
   int         cancel_drain_at;
   int         cancel_restore_at;
-  int         admit_cycle       [   NUM_CTX];
+  int         admit_cycle          [   NUM_CTX];
 
   // Sequencer model
   bit         sq_active;
@@ -294,9 +304,9 @@ module sched_bench
   tag_t       sq_abandon_tag;
 
   // Issued slots by cycle, for accumulate and result
-  slot_meta_t slot_hist         [   HISTORY];
-  bit         void_hist         [   HISTORY];
-  int         job_hist          [   HISTORY];
+  slot_meta_t slot_hist            [   HISTORY];
+  bit         void_hist            [   HISTORY];
+  int         job_hist             [   HISTORY];
 
   // Check-node bank S control, as built in qld_cnu
   tag_t       cb_tag;
@@ -320,35 +330,35 @@ module sched_bench
   int         drain_version;
   int         drain_ctx;
   int         restore_ctx;
-  int         save_version      [   NUM_CTX];
+  int         save_version         [   NUM_CTX];
   int         busy_until;
 
   // Fair-share reference
-  longint     ref_deficit       [NUM_QUEUES];
-  bit         ref_backlog_q     [NUM_QUEUES];
-  bit         ref_backlog_prev_q[NUM_QUEUES];
+  longint     ref_deficit          [NUM_QUEUES];
+  bit         ref_backlog_q        [NUM_QUEUES];
+  bit         ref_backlog_prev_q   [NUM_QUEUES];
   bit         ref_round_q;
-  longint     ref_gain_q        [NUM_QUEUES];
+  longint     ref_gain_q           [NUM_QUEUES];
   longint     ref_granted;
   longint     ref_forfeited;
-  longint     ref_charged       [NUM_QUEUES];
+  longint     ref_charged          [NUM_QUEUES];
   bit         ref_ev_issue;
   int         ref_ev_queue;
   bit         ref_ev_latency;
   bit         ref_ev_occ1;
   bit         ref_ev_occ2;
-  longint     ref_count         [ PERF_REGS];
+  longint     ref_count            [ PERF_REGS];
   longint     ref_level;
   bit         ref_depth_seen;
-  bit         ref_occupied      [   NUM_CTX];
-  int         ref_deficit_hist  [   HISTORY] [NUM_QUEUES];
-  int         ref_tokens_hist   [   HISTORY];
+  bit         ref_occupied         [   NUM_CTX];
+  int         ref_deficit_hist     [   HISTORY] [NUM_QUEUES];
+  int         ref_tokens_hist      [   HISTORY];
 
   // Snapshot expectations, one cycle behind
   bit         snap_taken;
-  longint     snap_count        [ PERF_REGS];
-  longint     snap_charged      [NUM_QUEUES];
-  longint     snap_deficit      [NUM_QUEUES];
+  longint     snap_count           [ PERF_REGS];
+  longint     snap_charged         [NUM_QUEUES];
+  longint     snap_deficit         [NUM_QUEUES];
 
   // Events seen, so a run that misses a case fails
   int         seen_chase;
@@ -378,17 +388,22 @@ module sched_bench
   int         seen_abort_sent;
   int         expect_self_at;
   tag_t       expect_self_tag;
-  bit         hist_held         [   HISTORY] [   NUM_CTX];
+  bit         hist_held            [   HISTORY] [   NUM_CTX];
 
   // Admission history
-  bit         hist_latency_ready[   HISTORY] [NUM_QUEUES];
-  bit         hist_bulk_ready   [   HISTORY] [NUM_QUEUES];
-  bit         hist_bulk_waiting [   HISTORY];
-  bit         hist_ready_ctx    [   HISTORY] [   NUM_CTX];
-  ctx_state_e hist_state        [   HISTORY] [   NUM_CTX];
-  int         hist_held_count   [   HISTORY] [NUM_QUEUES];
+  bit         hist_latency_ready   [   HISTORY] [NUM_QUEUES];
+  bit         hist_bulk_ready      [   HISTORY] [NUM_QUEUES];
+  bit         hist_bulk_waiting    [   HISTORY];
+  bit         hist_reserve         [   HISTORY];
+  bit         bulk_reserved_pop;
+  int         seen_bulk_reserved;
+  int         seen_reserve_set;
+  bit         ref_holder_q         [NUM_QUEUES];
+  bit         hist_ready_ctx       [   HISTORY] [   NUM_CTX];
+  ctx_state_e hist_state           [   HISTORY] [   NUM_CTX];
+  int         hist_held_count      [   HISTORY] [NUM_QUEUES];
   int         pop_queue;
-  bit         void_pending      [   NUM_CTX];
+  bit         void_pending         [   NUM_CTX];
 
   function automatic int version(int job, int pass);
     return job * 256 + pass;
@@ -445,8 +460,11 @@ module sched_bench
     if (ver < 0) return 1'b0;
     job  = ver / 256;
     pass = ver % 256;
-    return !jobs[job].done && !cut_short(job) && jobs[job].next_pass == pass + 1
-        && jobs[job].decided <= pass + 1 && !final_pass(job, pass);
+    return !jobs[job].done && !cut_short(
+        job
+    ) && jobs[job].next_pass == pass + 1 && jobs[job].decided <= pass + 1 && !final_pass(
+        job, pass
+    );
   endfunction
 
   function automatic bit kept_elsewhere(int ver, int except);
@@ -517,14 +535,17 @@ module sched_bench
     end
   endtask
 
-  // Admission key of the specification: deficit per unit of weight, less
-  // 1,024 slots per unit of weight for each context held undecided
+  // Admission key of the specification: deficit less 1,024 slots for the job
+  // to start and for each context held undecided, per unit of weight. A queue
+  // that holds no context goes first.
   function automatic int admission_key(longint owed, int weight, int held);
     longint recip;
     longint scaled;
     recip  = ((longint'(1) << 16) + weight / 2) / weight;
     scaled = owed > 524287 ? 524287 : (owed < -524288 ? -524288 : owed);
-    return saturate(((scaled * recip) >>> 16) - ((held * recip) >>> 6));
+    return saturate(
+        ((scaled * recip) >>> 16) - (((held + 1) * recip) >>> 6)
+    ) + (held == 0 ? TIER : 0);
   endfunction
 
   // Highest (or lowest) key over the deficit ages and held counts a pick may see
@@ -533,11 +554,11 @@ module sched_bench
     int k;
     int d;
     int held;
-    bound = highest ? KEY_MIN : KEY_MAX;
+    bound = highest ? KEY_MIN : KEY_MAX + TIER;
     for (int age = 4; age <= NUM_QUEUES + 5; age++) begin
-      d = ref_deficit_hist[(cycle + HISTORY - age) % HISTORY][q];
+      d = ref_deficit_hist[(cycle+HISTORY-age)%HISTORY][q];
       for (int back = 2; back <= 3; back++) begin
-        held = hist_held_count[(cycle + HISTORY - back) % HISTORY][q];
+        held = hist_held_count[(cycle+HISTORY-back)%HISTORY][q];
         k = admission_key(d, weights[q], held);
         bound = highest ? (k > bound ? k : bound) : (k < bound ? k : bound);
       end
@@ -554,6 +575,7 @@ module sched_bench
       next_seq[q]           = 0;
       ref_deficit[q]        = 0;
       ref_backlog_q[q]      = 1'b0;
+      ref_holder_q[q]       = 1'b0;
       ref_backlog_prev_q[q] = 1'b0;
       ref_gain_q[q]         = 0;
       ref_charged[q]        = 0;
@@ -566,9 +588,9 @@ module sched_bench
       done_sent[c]    = 1'b0;
       save_version[c] = NO_VERSION;
       ref_occupied[c] = 1'b0;
-      start_at[c]      = -1;
-      due_at[c]        = -1;
-      clear_at[c]      = -1;
+      start_at[c]     = -1;
+      due_at[c]       = -1;
+      clear_at[c]     = -1;
     end
     for (int r = 0; r < PERF_REGS; r++) ref_count[r] = 0;
     for (int h = 0; h < HISTORY; h++) begin
@@ -580,53 +602,57 @@ module sched_bench
     done_reason.delete();
     pop_queue = -1;
     for (int c = 0; c < NUM_CTX; c++) void_pending[c] = 1'b0;
-    sq_active         = 1'b0;
-    sq_slot           = '0;
-    sq_slot_void      = 1'b0;
-    sq_abandon        = 1'b0;
-    sq_abandon_tag    = '0;
-    sq_stall          = 0;
-    cb_tag            = '0;
-    cs_loaded         = 1'b0;
-    cs_loaded_tag     = '0;
-    cd_active         = 1'b0;
-    cd_index          = 0;
-    cd_tag            = '0;
-    cd_done           = 1'b0;
-    cr_read           = 1'b0;
-    cr_index          = 0;
-    cr_tag            = '0;
-    cr_fill           = 1'b0;
-    cr_fill_last      = 1'b0;
-    cr_done           = 1'b0;
-    b_version         = NO_VERSION;
-    b_complete        = 1'b0;
-    s_version         = NO_VERSION;
-    drain_version     = NO_VERSION;
-    drain_ctx         = -1;
-    restore_ctx       = -1;
-    busy_until        = 0;
-    ref_round_q       = 1'b0;
-    ref_granted       = 0;
-    ref_forfeited     = 0;
-    ref_ev_issue      = 1'b0;
-    ref_ev_queue      = 0;
-    ref_ev_latency    = 1'b0;
-    ref_ev_occ1       = 1'b0;
-    ref_ev_occ2       = 1'b0;
-    ref_level         = 0;
-    ref_depth_seen    = (DEPTH == 0);
-    snap_taken        = 1'b0;
-    seen_chase        = 0;
-    seen_abandon      = 0;
-    seen_restore      = 0;
-    seen_take         = 0;
-    seen_cancel       = 0;
-    seen_round        = 0;
-    seen_forfeit      = 0;
-    seen_latency_pick = 0;
-    seen_from_s       = 0;
-    seen_hold         = 0;
+    sq_active          = 1'b0;
+    sq_slot            = '0;
+    sq_slot_void       = 1'b0;
+    sq_abandon         = 1'b0;
+    sq_abandon_tag     = '0;
+    sq_stall           = 0;
+    cb_tag             = '0;
+    cs_loaded          = 1'b0;
+    cs_loaded_tag      = '0;
+    cd_active          = 1'b0;
+    cd_index           = 0;
+    cd_tag             = '0;
+    cd_done            = 1'b0;
+    cr_read            = 1'b0;
+    cr_index           = 0;
+    cr_tag             = '0;
+    cr_fill            = 1'b0;
+    cr_fill_last       = 1'b0;
+    cr_done            = 1'b0;
+    b_version          = NO_VERSION;
+    b_complete         = 1'b0;
+    s_version          = NO_VERSION;
+    drain_version      = NO_VERSION;
+    drain_ctx          = -1;
+    restore_ctx        = -1;
+    busy_until         = 0;
+    ref_round_q        = 1'b0;
+    ref_granted        = 0;
+    ref_forfeited      = 0;
+    ref_ev_issue       = 1'b0;
+    ref_ev_queue       = 0;
+    ref_ev_latency     = 1'b0;
+    ref_ev_occ1        = 1'b0;
+    ref_ev_occ2        = 1'b0;
+    ref_level          = 0;
+    ref_depth_seen     = (DEPTH == 0);
+    snap_taken         = 1'b0;
+    seen_chase         = 0;
+    seen_abandon       = 0;
+    seen_restore       = 0;
+    seen_take          = 0;
+    seen_cancel        = 0;
+    seen_round         = 0;
+    seen_bulk_reserved = 0;
+    seen_reserve_set   = 0;
+    for (int i = 0; i < HISTORY; i++) hist_reserve[i] = 1'b1;
+    sched_cfg.reserve    = 1'b1;
+    seen_forfeit         = 0;
+    seen_latency_pick    = 0;
+    seen_from_s          = 0;
+    seen_hold            = 0;
     seen_stall           = 0;
     seen_soft            = 0;
     seen_bad             = 0;
@@ -642,42 +668,42 @@ module sched_bench
     seen_abort_flight    = 0;
     seen_abort_done      = 0;
     seen_abort_sent      = 0;
-    expect_self_at    = -1;
-    cancel_drain_at   = -1;
-    cancel_restore_at = -1;
+    expect_self_at       = -1;
+    cancel_drain_at      = -1;
+    cancel_restore_at    = -1;
   endtask
 
   // ---------------------------------------------------------------------------
   // Inputs at rest
   // ---------------------------------------------------------------------------
   task automatic drive_idle();
-    head_valid     = '0;
-    head_desc      = '0;
-    head_seq       = '0;
-    head_reason    = '{default: REASON_NONE};
-    abort_valid    = 1'b0;
-    abort_queue    = '0;
-    sreq_ready     = 1'b0;
-    load_cols      = '0;
+    head_valid      = '0;
+    head_desc       = '0;
+    head_seq        = '0;
+    head_reason     = '{default: REASON_NONE};
+    abort_valid     = 1'b0;
+    abort_queue     = '0;
+    sreq_ready      = 1'b0;
+    load_cols       = '0;
     load_end        = 1'b0;
     load_end_tag    = '0;
     load_end_reason = REASON_NONE;
     out_started     = '0;
-    seq_ready      = 1'b1;
-    seq_ready_next = 1'b1;
-    slot           = '0;
-    abandon_valid  = 1'b0;
-    abandon_tag    = '0;
-    result_valid   = 1'b0;
-    result         = '0;
-    s_loaded       = 1'b0;
-    s_loaded_tag   = '0;
-    drain_done     = 1'b0;
-    restore_done   = 1'b0;
-    release_valid  = 1'b0;
-    release_ctx    = '0;
-    perf_snapshot  = 1'b0;
-    perf_clear     = 1'b0;
+    seq_ready       = 1'b1;
+    seq_ready_next  = 1'b1;
+    slot            = '0;
+    abandon_valid   = 1'b0;
+    abandon_tag     = '0;
+    result_valid    = 1'b0;
+    result          = '0;
+    s_loaded        = 1'b0;
+    s_loaded_tag    = '0;
+    drain_done      = 1'b0;
+    restore_done    = 1'b0;
+    release_valid   = 1'b0;
+    release_ctx     = '0;
+    perf_snapshot   = 1'b0;
+    perf_clear      = 1'b0;
   endtask
 
   initial begin
@@ -702,6 +728,7 @@ module sched_bench
     sched_cfg.bucket_depth = TOKEN_W'(DEPTH);
     sched_cfg.stall_passes = STALL_W'(STALL);
     sched_cfg.load_timeout = TIMEOUT_W'(65536);
+    sched_cfg.reserve      = 1'b1;
 
     passed                 = 0;
     failed                 = 0;
@@ -738,7 +765,9 @@ module sched_bench
     drive_abort();
     #1ps;
 
+    bulk_reserved_pop = 1'b0;
     observe_admission();
+    check_reserve();
     observe_done();
     observe_release();
     drive_queues(h);
@@ -779,9 +808,11 @@ module sched_bench
     int pops;
     int job;
     int c;
+    int old1;
     int old2;
     int old4;
     int key;
+    old1   = (cycle + HISTORY - 1) % HISTORY;
     old2   = (cycle + HISTORY - 2) % HISTORY;
     old4   = (cycle + HISTORY - 4) % HISTORY;
     pops   = 0;
@@ -801,14 +832,20 @@ module sched_bench
     job = fifo[popped][0];
     pop_queue = popped;
     check(admit_valid == !(jobs[job].head_reason != REASON_NONE || jobs[job].aborted), $sformatf(
-          "admission of job %0d (reason %0d, aborted %0d) with admit_valid %0d", job,
-          jobs[job].head_reason, jobs[job].aborted, admit_valid));
+          "admission of job %0d (reason %0d, aborted %0d) with admit_valid %0d",
+          job,
+          jobs[job].head_reason,
+          jobs[job].aborted,
+          admit_valid
+          ));
     seen_bad += (jobs[job].head_reason != REASON_NONE);
     c = int'(admit_ctx);
     check(c < NUM_CTX && ctx_job[c] < 0 && ctx_info[c].state == CTX_FREE, $sformatf(
           "admission into context %0d, which is not free", c));
-    check(jobs[job].latency || c != RESERVED, $sformatf(
+    check(jobs[job].latency || c != RESERVED || !hist_reserve[old1], $sformatf(
           "bulk job of queue %0d admitted into the reserved context", popped));
+    bulk_reserved_pop = !jobs[job].latency && c == RESERVED;
+    seen_bulk_reserved += bulk_reserved_pop;
     if (jobs[job].latency && c != RESERVED) begin
       check(!hist_bulk_waiting[old2], $sformatf(
             "latency job of queue %0d took shared context %0d while bulk work waited", popped, c));
@@ -855,6 +892,19 @@ module sched_bench
     if (jobs[job].head_reason != REASON_NONE || jobs[job].aborted) due_at[c] = cycle + 1;
   endtask
 
+  // SCHED_STATUS bit 0: reserve set, highest context free or latency class,
+  // and no bulk admission to it in flight
+  task automatic check_reserve();
+    bit expected;
+    int old1;
+    old1 = (cycle + HISTORY - 1) % HISTORY;
+    expected = hist_reserve[old1] && !bulk_reserved_pop
+        && (ctx_info[RESERVED].state == CTX_FREE || ctx_info[RESERVED].latency);
+    check(reserve_effect == expected, $sformatf(
+          "reserve in effect %0d, expected %0d", reserve_effect, expected));
+    seen_reserve_set += (hist_reserve[old1] && !expected);
+  endtask
+
   task automatic observe_sreq();
     int c;
     int job;
@@ -869,9 +919,10 @@ module sched_bench
           && sreq.cols == COL_W'(code_slots[jobs[job].code])
           && sreq.planes_m1 == PLANE_W'(jobs[job].sense),
         $sformatf("sense request fields wrong for job %0d", job));
-    check(jobs[job].head_reason == REASON_NONE && !(jobs[job].aborted
-          && jobs[job].abort_cycle <= admit_cycle[c]), $sformatf(
-          "sense request for job %0d, which completes without a load", job));
+    check(
+        jobs[job].head_reason == REASON_NONE && !(jobs[job].aborted
+          && jobs[job].abort_cycle <= admit_cycle[c]),
+        $sformatf("sense request for job %0d, which completes without a load", job));
     loading[c]    = 1'b1;
     load_start[c] = cycle + between(1, 20);
     load_next[c]  = load_start[c];
@@ -898,10 +949,11 @@ module sched_bench
     for (int c = 0; c < NUM_CTX; c++) begin
       job = ctx_job[c];
       if (due_at[c] == cycle) begin
-        check(ctx_info[c].state == CTX_DONE || (pass_start && job >= 0
-              && pass_cmd.tag == jobs[job].tag), $sformatf(
-              "job %0d in context %0d did not end in the cycle after its abort or load end",
-              job, c));
+        check(
+            ctx_info[c].state == CTX_DONE || (pass_start && job >= 0
+              && pass_cmd.tag == jobs[job].tag),
+            $sformatf(
+            "job %0d in context %0d did not end in the cycle after its abort or load end", job, c));
         due_at[c] = -1;
       end
       if (job < 0 || ctx_info[c].state != CTX_DONE || jobs[job].done) continue;
@@ -997,8 +1049,8 @@ module sched_bench
       if (ctx_job[c] >= 0 && admit_cycle[c] < cycle) busy[jobs[ctx_job[c]].code] = 1'b1;
     end
     for (int k = 0; k < CODE_SLOTS; k++) begin
-      check(code_busy[k] == busy[k], $sformatf("code slot %0d busy %0d, expected %0d", k,
-                                                code_busy[k], busy[k]));
+      check(code_busy[k] == busy[k], $sformatf(
+            "code slot %0d busy %0d, expected %0d", k, code_busy[k], busy[k]));
     end
   endtask
 
@@ -1008,10 +1060,10 @@ module sched_bench
   // A random queue now and then, and more often the queue of a context that
   // S is draining, restoring or holding, so every case is reached
   task automatic drive_abort();
-    int  q;
-    int  job;
-    bit  flight;
-    bit  s_case;
+    int q;
+    int job;
+    bit flight;
+    bit s_case;
     abort_valid     = 1'b0;
     abort_queue_now = -1;
     if (!arrivals_open || ABORT_PPM == 0) return;
@@ -1037,7 +1089,7 @@ module sched_bench
 
     // Descriptors in the queue, the one popped now included
     foreach (fifo[q][i]) begin
-      job = fifo[q][i];
+      job                   = fifo[q][i];
       jobs[job].aborted     = 1'b1;
       jobs[job].abort_cycle = cycle;
       if (i == 0 && head_pop[q]) seen_abort_admit++;
@@ -1052,7 +1104,7 @@ module sched_bench
         seen_abort_sent++;
         continue;
       end
-      jobs[job].aborted     = 1'b1;
+      jobs[job].aborted = 1'b1;
       jobs[job].abort_cycle = cycle;
       flight = jobs[job].next_pass > jobs[job].decided || void_pending[c]
           || (pass_start && pass_cmd.tag == jobs[job].tag);
@@ -1075,8 +1127,8 @@ module sched_bench
             end else if (s_version >= 0 && s_version / 256 == job) begin
               seen_abort_staged++;
             end
-            due_at[c]        = cycle + 1;
-            clear_at[c]      = cycle + 1;
+            due_at[c]   = cycle + 1;
+            clear_at[c] = cycle + 1;
           end
         end
       endcase
@@ -1238,8 +1290,14 @@ module sched_bench
     check(p == jobs[job].next_pass && jobs[job].decided == p && (!jobs[job].done || cut_short(job)),
           $sformatf(
           "job %0d starts pass %0d, expected %0d (decided %0d, done %0d, stopped %0d, aborted %0d)",
-          job, p, jobs[job].next_pass, jobs[job].decided, jobs[job].done, jobs[job].stopped,
-          jobs[job].aborted));
+          job,
+          p,
+          jobs[job].next_pass,
+          jobs[job].decided,
+          jobs[job].done,
+          jobs[job].stopped,
+          jobs[job].aborted
+          ));
     need = (p > 0) ? version(job, p - 1) : NO_VERSION;
     if (p == 0) begin
       check(pass_cmd.f_src == FSRC_NONE, "pass 0 loads bank F");
@@ -1272,11 +1330,19 @@ module sched_bench
     seen_chase += pass_cmd.chase;
     seen_from_s += (pass_cmd.f_src == FSRC_S);
     if (ctx_priority(c, token_at, deficit_at) >= (longint'(1) << 20)) seen_latency_pick++;
-    check(!(jobs[job].stopped && cycle > jobs[job].stop_cycle + 1)
+    check(
+        !(jobs[job].stopped && cycle > jobs[job].stop_cycle + 1)
           && !(jobs[job].aborted && cycle > jobs[job].abort_cycle + 1),
-          $sformatf("job %0d starts pass %0d after its end (stopped %0d at %0d, aborted %0d at %0d, chase %0d)",
-          job, p, jobs[job].stopped, jobs[job].stop_cycle, jobs[job].aborted, jobs[job].abort_cycle,
-          pass_cmd.chase));
+        $sformatf(
+        "job %0d starts pass %0d after its end (stopped %0d at %0d, aborted %0d at %0d, chase %0d)",
+        job,
+        p,
+        jobs[job].stopped,
+        jobs[job].stop_cycle,
+        jobs[job].aborted,
+        jobs[job].abort_cycle,
+        pass_cmd.chase
+        ));
     if (pass_cmd.chase) begin
       check(
           p == 0 && !jobs[job].gave_up && hist_state[prev][c] == CTX_LOADING && written[c] > 0
@@ -1416,8 +1482,11 @@ module sched_bench
       // A restore requested in the cycle before an abort is cancelled later
       check(
           restore_ctx < NUM_CTX && ctx_job[restore_ctx] >= 0 && save_version[restore_ctx] >= 0
-            && (needed(save_version[restore_ctx]) || (jobs[ctx_job[restore_ctx]].aborted
-            && jobs[ctx_job[restore_ctx]].abort_cycle == cycle)), $sformatf(
+            && (needed(
+          save_version[restore_ctx]
+          ) || (jobs[ctx_job[restore_ctx]].aborted &&
+                jobs[ctx_job[restore_ctx]].abort_cycle == cycle)),
+          $sformatf(
           "restore of context %0d, whose save RAM holds %0d",
           restore_ctx,
           (restore_ctx < NUM_CTX) ? save_version[restore_ctx] : -9
@@ -1509,6 +1578,9 @@ module sched_bench
 
   task automatic check_accounting(int h);
     bit     backlog        [NUM_QUEUES];
+    bit     holder         [NUM_QUEUES];
+    longint owed_before    [NUM_QUEUES];
+    longint room;
     bit     leave          [NUM_QUEUES];
     bit     positive       [NUM_QUEUES];
     bit     round_next;
@@ -1583,11 +1655,13 @@ module sched_bench
     // Backlog as defined: a head waiting or a job admitted and not decided
     for (int q = 0; q < NUM_QUEUES; q++) begin
       backlog[q] = fifo[q].size() != 0;
+      holder[q]  = 1'b0;
     end
     for (int c = 0; c < NUM_CTX; c++) begin
       if (ctx_info[c].state == CTX_LOADING || ctx_info[c].state == CTX_READY
           || ctx_info[c].state == CTX_DECODING) begin
         backlog[int'(ctx_info[c].queue)] = 1'b1;
+        holder[int'(ctx_info[c].queue)]  = 1'b1;
       end
     end
 
@@ -1598,7 +1672,8 @@ module sched_bench
       positive[q] = ref_deficit[q] > 0;
       leave[q]    = ref_backlog_prev_q[q] && !ref_backlog_q[q];
       any_backlog = any_backlog || ref_backlog_q[q];
-      any_positive = any_positive || (ref_backlog_q[q] && positive[q]);
+      any_positive = any_positive || (ref_holder_q[q] && positive[q]);
+      owed_before[q] = ref_deficit[q];
     end
     round_next = any_backlog && !any_positive && !ref_round_q;
 
@@ -1617,9 +1692,13 @@ module sched_bench
       end
     end
     for (int q = 0; q < NUM_QUEUES; q++) begin
-      ref_gain_q[q]          = (round_next && backlog[q]) ? credit(q) : 0;
-      ref_backlog_prev_q[q]  = ref_backlog_q[q];
-      ref_backlog_q[q]       = backlog[q];
+      // A queue that holds no context gains up to WAIT_CAP less its positive deficit
+      room = WAIT_CAP - (owed_before[q] < 0 ? 0 : (owed_before[q] > WAIT_CAP ? WAIT_CAP : owed_before[q]));
+      ref_gain_q[q] = (round_next && backlog[q]) ?
+          (holder[q] || credit(q) <= room ? credit(q) : room) : 0;
+      ref_holder_q[q] = holder[q];
+      ref_backlog_prev_q[q] = ref_backlog_q[q];
+      ref_backlog_q[q] = backlog[q];
       ref_deficit_hist[h][q] = int'(ref_deficit[q]);
     end
     ref_round_q = round_next;
@@ -1677,24 +1756,26 @@ module sched_bench
 
     // New descriptors
     for (int q = 0; q < NUM_QUEUES; q++) begin
-      if (arrivals_open && fifo[q].size() < QUEUE_DEPTH && chance_ppm(ARRIVE_PPM)) begin
+      if (arrivals_open && cycle >= CREDIT_SETTLE && fifo[q].size() < QUEUE_DEPTH && chance_ppm(
+              ARRIVE_PPM
+          )) begin
         job_t record;
-        record            = '{default: 0, head_reason: REASON_NONE, fail: REASON_NONE};
-        record.queue      = q;
-        record.id         = jobs.size() & 16'hFFFF;
-        record.latency    = is_latency(q);
-        record.code       = below(CODE_SLOTS);
-        record.iter_cap   = between(0, 6);
-        record.seq        = next_seq[q];
-        record.ctx        = -1;
-        record.sense      = chance_ppm(SOFT_PCT * 10000) ? between(1, 3) : 0;
-        record.fail       = REASON_NONE;
+        record             = '{default: 0, head_reason: REASON_NONE, fail: REASON_NONE};
+        record.queue       = q;
+        record.id          = jobs.size() & 16'hFFFF;
+        record.latency     = is_latency(q);
+        record.code        = below(CODE_SLOTS);
+        record.iter_cap    = between(0, 6);
+        record.seq         = next_seq[q];
+        record.ctx         = -1;
+        record.sense       = chance_ppm(SOFT_PCT * 10000) ? between(1, 3) : 0;
+        record.fail        = REASON_NONE;
         record.head_reason = REASON_NONE;
         if (chance_ppm(BAD_PPM)) begin
           record.head_reason = REASON_DESC;
           if (chance_ppm(500000)) record.sense = between(4, 7);
         end
-        next_seq[q]       = (next_seq[q] + 1) % 256;
+        next_seq[q] = (next_seq[q] + 1) % 256;
         push_weights();
         jobs.push_back(record);
         fifo[q].push_back(jobs.size() - 1);
@@ -1721,9 +1802,13 @@ module sched_bench
       end
     end
 
+    // The reserve is cleared and set again now and then
+    if (chance_ppm(RESERVE_PPM)) sched_cfg.reserve = !sched_cfg.reserve;
+    hist_reserve[h] = sched_cfg.reserve;
+
     // What the admission rule allows in this cycle
-    shared_free   = 1'b0;
-    reserved_free = ctx_info[RESERVED].state == CTX_FREE;
+    shared_free = !sched_cfg.reserve && ctx_info[RESERVED].state == CTX_FREE;
+    reserved_free = sched_cfg.reserve && ctx_info[RESERVED].state == CTX_FREE;
     for (int c = 0; c < RESERVED; c++) begin
       if (ctx_info[c].state == CTX_FREE) shared_free = 1'b1;
     end
@@ -1739,7 +1824,7 @@ module sched_bench
       hist_held_count[h][q]    = 0;
     end
     for (int c = 0; c < NUM_CTX; c++) begin
-      hist_held[h][c] = urgent(c, (cycle + HISTORY - 2) % HISTORY) && awaiting(c);
+      hist_held[h][c]  = urgent(c, (cycle + HISTORY - 2) % HISTORY) && awaiting(c);
       hist_state[h][c] = ctx_info[c].state;
       if (ctx_info[c].state == CTX_LOADING || ctx_info[c].state == CTX_READY
           || ctx_info[c].state == CTX_DECODING) begin
@@ -1795,16 +1880,27 @@ module sched_bench
       check(
           seen_chase > 0 && seen_abandon > 0 && (NUM_CTX < 3 || seen_restore > 0) && seen_take > 0
             && seen_cancel > 0 && seen_round > 0 && seen_forfeit > 0 && seen_from_s > 0
+            && seen_bulk_reserved > 0 && seen_reserve_set > 0
             && (RATE == 0 || (seen_latency_pick > 0 && seen_hold > 0)),
           "a scheduling case was never reached");
-      check((STALL == 0 || seen_stall > 0) && (SOFT_PCT == 0 || seen_soft > 0)
+      check(
+          (STALL == 0 || seen_stall > 0) && (SOFT_PCT == 0 || seen_soft > 0)
               && (BAD_PPM == 0 || seen_bad > 0)
               && (FAIL_PPM == 0 || (seen_fail > 0 && seen_fail_chase > 0)),
-            "a termination or load failure case was never reached");
-      abort_seen_o = '{seen_abort_fifo, seen_abort_admit, seen_abort_loading, seen_abort_ready,
-                       seen_abort_staged, seen_abort_draining, seen_abort_restoring,
-                       seen_abort_flight, seen_abort_done, seen_abort_sent};
-      done_o   = 1'b1;
+          "a termination or load failure case was never reached");
+      abort_seen_o = '{
+          seen_abort_fifo,
+          seen_abort_admit,
+          seen_abort_loading,
+          seen_abort_ready,
+          seen_abort_staged,
+          seen_abort_draining,
+          seen_abort_restoring,
+          seen_abort_flight,
+          seen_abort_done,
+          seen_abort_sent
+      };
+      done_o = 1'b1;
       passed_o = passed;
       failed_o = failed;
       $display(
