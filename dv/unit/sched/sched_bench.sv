@@ -117,6 +117,7 @@ module sched_bench
   logic                                         seq_ready;
   logic                                         seq_ready_next;
   slot_meta_t                                   slot;
+  logic                                         give_up_now;
   logic                                         abandon_valid;
   tag_t                                         abandon_tag;
   logic                                         result_valid;
@@ -172,6 +173,7 @@ module sched_bench
       .seq_ready_i        (seq_ready),
       .seq_ready_next_i   (seq_ready_next),
       .slot_i             (slot),
+      .give_up_i          (give_up_now),
       .abandon_valid_i    (abandon_valid),
       .abandon_tag_i      (abandon_tag),
       .pass_result_valid_i(result_valid),
@@ -692,6 +694,7 @@ module sched_bench
     seq_ready       = 1'b1;
     seq_ready_next  = 1'b1;
     slot            = '0;
+    give_up_now     = 1'b0;
     abandon_valid   = 1'b0;
     abandon_tag     = '0;
     result_valid    = 1'b0;
@@ -1238,7 +1241,8 @@ module sched_bench
       next.col        = issue ? COL_W'(index) : '0;
     end
 
-    seq_ready_next = !(active && !pass_end);
+    seq_ready_next = !(sq_active && !pass_end);
+    give_up_now    = give_up;
     slot           = sq_slot;
     abandon_valid  = sq_abandon;
     abandon_tag    = sq_abandon_tag;
@@ -1251,6 +1255,7 @@ module sched_bench
       jobs[job].gave_up = 1'b1;
       jobs[job].next_pass = 0;
       void_pending[tag.ctx] = 1'b1;
+      hist_held[h][tag.ctx] = 1'b0;
     end
 
     if (start) begin
