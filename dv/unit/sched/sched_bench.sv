@@ -51,7 +51,7 @@ module sched_bench
   localparam int WEIGHTS = 9;
   localparam int WAIT_CAP = 1024;
   localparam int TIER = 1 << 20;
-  localparam int RESERVE_PPM = 400;
+  localparam int RESERVE_PPM = 1000;
 
   // The credit table of qld_share refreshes one queue a cycle from its reset
   // values, and rounds repeat while no queue holds a context, so descriptors
@@ -510,7 +510,9 @@ module sched_bench
     int job;
     job = ctx_job[c];
     return job >= 0 && jobs[job].latency && (ref_tokens_hist[token_at] >= code_slots[jobs[job].code]
-        || kept(job));
+        || kept(
+        job
+    ));
   endfunction
 
   // A pass of the job is in flight and its result will be a decision
@@ -528,8 +530,9 @@ module sched_bench
     job = ctx_job[c];
     if (job < 0) return -(longint'(1) << 40);
     key = saturate(ref_deficit_hist[deficit_at][jobs[job].queue]);
-    return (jobs[job].latency && (ref_tokens_hist[token_at] >= code_slots[jobs[job].code]
-        || kept(job)) ? (longint'(1) << 20) : 0) + longint'(key);
+    return (jobs[job].latency && (ref_tokens_hist[token_at] >= code_slots[jobs[job].code] || kept(
+        job
+    )) ? (longint'(1) << 20) : 0) + longint'(key);
   endfunction
 
   // Weights fall by a few checks a pass, sometimes rise, and reach zero at a
@@ -1343,7 +1346,9 @@ module sched_bench
       expect_self_at = -1;
       seen_hold++;
     end
-    if (p == 0 && jobs[job].keep_from < 0 && ctx_priority(c, token_at, deficit_at) >= (longint'(1) << 20)) begin
+    if (p == 0 && jobs[job].keep_from < 0 && ctx_priority(
+            c, token_at, deficit_at
+        ) >= (longint'(1) << 20)) begin
       jobs[job].keep_from = cycle + 1;
     end
     seen_chase += pass_cmd.chase;
@@ -1936,11 +1941,11 @@ module sched_bench
           seen_take, seen_cancel, seen_round, seen_forfeit, seen_latency_pick, seen_hold,
           seen_from_s);
       $display(
-          "sched[%0d ctx %0d queues]: %0d stalled, %0d soft, %0d bad, %0d failed loads (%0d chased), aborts: %0d queued, %0d admitted, %0d loading, %0d ready, %0d staged, %0d draining, %0d restoring, %0d in flight, %0d done, %0d sending",
+          "sched[%0d ctx %0d queues]: %0d stalled, %0d soft, %0d bad, %0d failed loads (%0d chased), aborts: %0d queued, %0d admitted, %0d loading, %0d ready, %0d staged, %0d draining, %0d restoring, %0d in flight, %0d done, %0d sending, reserve: %0d bulk admissions to the highest context, %0d cycles set but not in effect",
           NUM_CTX, NUM_QUEUES, seen_stall, seen_soft, seen_bad, seen_fail, seen_fail_chase,
           seen_abort_fifo, seen_abort_admit, seen_abort_loading, seen_abort_ready,
           seen_abort_staged, seen_abort_draining, seen_abort_restoring, seen_abort_flight,
-          seen_abort_done, seen_abort_sent);
+          seen_abort_done, seen_abort_sent, seen_bulk_reserved, seen_reserve_set);
     end
   endtask
 
