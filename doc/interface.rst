@@ -828,9 +828,9 @@ start at once. In the rules below, S is the slot count of the code of a
 context (CODE_SLOTS of its code slot) and H the hold of that code. A context of
 a latency-class queue has priority while the token bucket holds at least S
 slots, and a latency job that starts pass 0 with priority keeps it until the
-job ends, whatever the bucket holds. The order of a pick is given in Table 17.
+job ends, whatever the bucket holds. The order of a pick is given in Table 18.
 
-.. table:: Table 17. Pass pick order
+.. table:: Table 18. Pass pick order
 
    ===  ============================================================================
    #    Rule
@@ -843,12 +843,12 @@ job ends, whatever the bucket holds. The order of a pick is given in Table 17.
 A context whose pass has ended and whose decision is pending can hold the
 pipeline idle, and it then starts its next pass after the self-loop turnaround
 of 14 + H cycles. This is a held pass. The context holds while one of the
-conditions of Table 18 applies, and any other context that can start goes at
+conditions of Table 19 applies, and any other context that can start goes at
 once when none applies. A hold ends without a pass when the decision ends the
 job. The deficits compared are saturated to -32,768 to 32,767 slots and can be
 up to four cycles old.
 
-.. table:: Table 18. Held passes
+.. table:: Table 19. Held passes
 
    ===================  ===========================================================
    Context              Holds while
@@ -953,10 +953,10 @@ priority waits to start is cancelled and made again later.
 9.1 Job Outcomes
 ----------------
 
-A job ends in one of the ways of Table 18. The job keeps its context until
+A job ends in one of the ways of Table 20. The job keeps its context until
 its packet has been sent. A status beat alone carries no data beats.
 
-.. table:: Table 18. Job outcomes
+.. table:: Table 20. Job outcomes
 
    ==============================================  ==============  ===========  ==========================
    Event                                           result          reason       Packet
@@ -981,11 +981,11 @@ runs to its end and its result is discarded.
 ---------------
 
 A write of q to ABORT ends every job of queue q that was accepted before the
-write, and only those. Each job ends once, with the outcome of Table 19 for
+write, and only those. Each job ends once, with the outcome of Table 21 for
 the state it is in when the abort reaches the scheduler. Jobs of other queues
 are not affected, and no context of another queue is freed early.
 
-.. table:: Table 19. Outcome of a queue abort
+.. table:: Table 21. Outcome of a queue abort
 
    ====================================================  ==================================================
    State of the job                                      Outcome
@@ -1007,10 +1007,10 @@ are not affected, and no context of another queue is freed early.
    Packet started                                        The packet is sent whole with the job's own result
    ====================================================  ==================================================
 
-Table 20 gives the outcome where the abort meets another event of the same
+Table 22 gives the outcome where the abort meets another event of the same
 job in one cycle.
 
-.. table:: Table 20. Abort meeting another event
+.. table:: Table 22. Abort meeting another event
 
    ================================================  ==================================================
    Event in the abort cycle                          Outcome
