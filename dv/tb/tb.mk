@@ -431,12 +431,13 @@ TARGET_ARGS_latency-soft-shallow := --code r889.qct --queues 4 --latency-queues 
 # (mod 144) after that beat steps its admission across every phase of a bulk
 # pass. Some of those admissions land just after a restore has started, with
 # the restore still running at the boundary where the latency pass 0 goes
-# first.
+# first. The bucket refills one slot a cycle, so it never runs dry and only
+# the restore can hold the latency job back.
 TARGET_NAMES += latency-restore
 TARGET_BIN_latency-restore  := $(OBJ)/qld_sim
 TARGET_ARGS_latency-restore := --code r889.qct --queues 4 --latency-queues 3 --queue-jobs 2,2,2,36 \
                                --queue-rber 2e-2,2e-2,2e-2,4e-3 --queue-cap 60,60,60,20 \
-                               --latency-gap 600:600 --latency-sweep 8:144 --bucket-rate 128 \
+                               --latency-gap 600:600 --latency-sweep 8:144 --bucket-rate 256 \
                                --bucket-depth 4096 --latency-tokens --latency-target --perf \
                                --name restore --seed 211
 
@@ -572,12 +573,12 @@ TOP_ARGS_latency-shallow := --code r889_z64.qct --queues 3 --latency-queues 2 --
 # A bank-S restore started just before a latency admission, as in make
 # target-latency-restore but with two bulk contexts alternating, so a restore
 # runs at every bulk pass boundary. The latency releases step 8 cycles at a
-# time across a 144-slot bulk pass.
+# time across a 144-slot bulk pass, and the bucket never runs dry.
 TOP_NAMES    += latency-restore
 TOP_BIN_latency-restore  := $(TB_SIM_Z64C3)
 TOP_ARGS_latency-restore := --code r889_z64.qct --queues 3 --latency-queues 2 --queue-jobs 3,3,36 \
                             --queue-rber 2e-2,2e-2,4e-3 --queue-cap 60,60,20 --latency-gap 600:600 \
-                            --latency-sweep 8:144 --bucket-rate 128 --bucket-depth 4096 \
+                            --latency-sweep 8:144 --bucket-rate 256 --bucket-depth 4096 \
                             --latency-tokens --latency-target --perf --assert-targets \
                             --name ci-restore --seed 211
 
