@@ -44,7 +44,10 @@ void Bench::check_periphery() {
                 {REG_BUCKET_RATE, 0, "BUCKET_RATE"},
                 {REG_BUCKET_DEPTH, 0, "BUCKET_DEPTH"},
                 {REG_BUCKET_LEVEL, 0, "BUCKET_LEVEL"},
+                {REG_SCHED_CTRL, 1, "SCHED_CTRL"},
+                {REG_SCHED_STATUS, 1, "SCHED_STATUS"},
                 {REG_PERF_CTRL, 0, "PERF_CTRL"},
+                {REG_PERF_HELD, 0, "PERF_HELD"},
                 {REG_CODE_CTRL + code1, 0, "CODE_CTRL of code slot 1"}};
   for (const auto& reg : resets) expect_reg(reg.addr, reg.value, reg.name);
   if (top_->irq_o) fail(nullptr, "irq_o high after reset");
@@ -96,6 +99,13 @@ void Bench::check_periphery() {
     write_reg(reg.addr, reg.addr == REG_QUEUE_CFG ? QUEUE_CFG_RESET : 0);
   }
   write_reg(REG_QUANTUM, 64);
+
+  // reserve bit, its status follows at once while every context is free
+  for (uint32_t value : {0xFFFFFFFEu, 0xFFFFFFFFu, 0u, 1u}) {
+    write_reg(REG_SCHED_CTRL, value);
+    expect_reg(REG_SCHED_CTRL, value & 1, "SCHED_CTRL");
+    expect_reg(REG_SCHED_STATUS, value & 1, "SCHED_STATUS with every context free");
+  }
 
   // a depth write fills the bucket
   for (uint32_t depth : {0xFFFFu, 0x0123u, 0u}) {
@@ -160,7 +170,7 @@ void Bench::check_periphery() {
   expect_reg(REG_CODE_CTRL + code1, 0, "CODE_CTRL after disabling an idle slot");
 
   // unmapped and misaligned addresses read 0 with PSLVERR
-  for (uint32_t addr : {0x001Cu, 0x0038u, 0x0048u, 0x0001u, 0x0022u, 0x0310u + CODE_REG_STRIDE,
+  for (uint32_t addr : {0x001Cu, 0x004Cu, 0x0048u, 0x0001u, 0x0022u, 0x0310u + CODE_REG_STRIDE,
                         REG_CODE_TABLE + SLOT_STRIDE * MAX_CODE_SLOTS,
                         REG_CODE_TABLE + SLOT_STRIDE * 3 + 4 * 5,
                         REG_CODE_TABLE + 2 * CODE_TABLE_STRIDE}) {
@@ -172,13 +182,13 @@ void Bench::check_periphery() {
       fail(nullptr, text);
     }
   }
-  write_reg(0x0038, 1, true);
+  write_reg(0x004C, 1, true);
   write_reg(0x0026, 1, true);
 
   // read-only registers refuse writes
   for (uint32_t addr : {REG_ID, REG_BUILD, REG_CTX_BUSY, REG_STRAY_COUNT, REG_BUCKET_LEVEL,
-                        REG_ABORT_STATUS, REG_QUEUE_LEVEL, REG_PERF_CYCLES, REG_PERF_CHARGED,
-                        REG_QUEUE_DEFICIT}) {
+                        REG_SCHED_STATUS, REG_ABORT_STATUS, REG_QUEUE_LEVEL, REG_PERF_CYCLES,
+                        REG_PERF_HELD, REG_PERF_CHARGED, REG_QUEUE_DEFICIT}) {
     refuse(addr, 0x00000001, 0xF, "read-only register after a write");
   }
 
