@@ -67,16 +67,16 @@ void Bench::request_snapshot() {
   {
     BackgroundAccess held;
     held.addr = REG_PERF_HELD;
-    // A design without PERF_HELD answers PSLVERR. That is reported and only
-    // fails runs that program the reserve, which comes with the counter.
+    // A design without PERF_HELD answers PSLVERR. The other counters are still
+    // measured, and the run fails at its end only if it programs the reserve,
+    // which comes with the counter.
     held.done = [this](const ApbResult& result) {
-      const bool missing     = result.error && options_.reserve < 0;
-      snapshot_error_        = snapshot_error_ || (result.error && !missing) || result.waits != 0;
-      pending_snapshot_.held = missing ? 0 : result.rdata;
-      if (missing && !held_missing_) {
+      snapshot_error_        = snapshot_error_ || result.waits != 0;
+      pending_snapshot_.held = result.error ? 0 : result.rdata;
+      if (result.error && !held_missing_) {
         std::printf("qld_sim: PERF_HELD answers PSLVERR, held passes read as 0\n");
       }
-      held_missing_ = held_missing_ || missing;
+      held_missing_ = held_missing_ || result.error;
     };
     background_.push_back(std::move(held));
   }
@@ -241,6 +241,9 @@ void Bench::close_window(const Snapshot& from, const Snapshot& to) {
 }
 
 void Bench::report_share() {
+  if (held_missing_ && options_.reserve >= 0) {
+    fail(nullptr, "PERF_HELD answers PSLVERR although SCHED_CTRL is mapped");
+  }
   if (options_.share_window == 0) return;
   std::printf("qld_sim: fair share per %llu-cycle window, each backlogged queue's share of the\n"
               "qld_sim: charged slots against its weight share, as the error in percent, with\n"
