@@ -16,7 +16,8 @@ namespace tb {
 // has held it for reserve_toggle cycles the bit is set again, and SCHED_STATUS
 // is polled. The harness frees a context at its status beat, a little before
 // the block does, so a 1 is wrong only while the harness still sees a bulk
-// job there, and a 0 only once the context has been free for RELEASE_SLACK.
+// job there, and a 0 only once the context has been free for RELEASE_SLACK
+// or after a 1 has been read.
 void Bench::reserve_step() {
   if (toggle_ == ToggleState::OFF || toggle_ == ToggleState::SETTING || in_reset_) return;
   const int top       = build_.num_ctx - 1;
@@ -92,10 +93,8 @@ void Bench::reserve_step() {
                     top, static_cast<unsigned long long>(free_since));
       fail(nullptr, text);
       toggle_ = ToggleState::SHOWN;
-    } else if (shown && index >= 0 && !bulk) {
-      std::snprintf(text, sizeof text,
-                    "SCHED_STATUS reads 0 while context %d holds latency job %d", top, index);
-      fail(&jobs_[index], text);
+    } else if (shown) {
+      fail(nullptr, "SCHED_STATUS reads 0 after it has read 1 with the reserve still set");
     }
   };
   background_.push_back(std::move(access));
