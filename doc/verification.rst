@@ -133,6 +133,10 @@ request. Descriptors of one queue are admitted in order, so this is the time
 the descriptor spends at the head of its queue. A descriptor that fails its
 check has no request and is not counted.
 
+Backlog is followed in every cycle from the first snapshot on. The first
+window starts before any queue is enabled, so no queue is backlogged in all
+of its cycles and it is never measured.
+
 With --share-min-weight W the share target is asserted for the queues of
 weight W and above, and the lighter queues are reported only. The team's run
 uses W = 4, because a weight-1 queue of its sixteen is owed 3.9 passes a

@@ -82,6 +82,10 @@ void Bench::tick() {
 #endif
   ++cycle_;
 
+  // Backlog is tracked in every cycle, programming included, so the window
+  // that starts before the queues are enabled is never taken as backlogged
+  if (!in_reset_) track_backlog();
+
   if (context_->gotFinish() && !fatal_) {
     fail(nullptr, "simulation stopped by an RTL assertion, $error or $finish");
     fatal_ = true;
@@ -680,7 +684,6 @@ int Bench::run() {
         continue;
       }
       tick();
-      track_backlog();
       watch_schedule();
       check_admission();
       full_queue_step();
@@ -711,7 +714,6 @@ int Bench::run() {
   if (!stopped()) {
     for (int i = 0; i < DRAIN_CYCLES && !stopped(); ++i) {
       tick();
-      track_backlog();
       watch_schedule();
       service_background(false);
     }
