@@ -853,8 +853,8 @@ up to four cycles old.
    ===================  ===========================================================
    Context              Holds while
    ===================  ===========================================================
-   Latency, priority    Always, except in the cycle in which its chased pass is
-                        given up (section 8.3)
+   Latency, priority    Always, except for a chased pass from the cycle in which
+                        it is given up (section 8.3)
    Any other            Its queue's deficit exceeds that of the queue of every
                         other context that can start by more than S, at least one
                         such context exists and none has priority, the pass in
