@@ -243,13 +243,15 @@ dv/builds.mk. Table 5 lists them.
    top-share-even        z64c3      Fair share at 1:1, the bound asserted
    top-share-four-open   z64c4      Fair share at 4:2:1:1 with the reserve cleared, four bulk
                                     contexts, the bound asserted
-   top-share-binary-     z64c4      The same at 8:4:2:1
+   top-share-binary-     z64c4      The same at 8:4:2:1 (known failure)
    open
    top-share-four-       z64c4      Fair share at 4:2:1:1 with the reserve set and an idle
    reserve                          latency queue, three bulk contexts, the bound asserted
+                                    (known failure)
    top-share-team        z64c4      The team's weights with the reserve cleared, every job
                                     completes, the weight-4 and weight-8 queues asserted and
                                     the weight-1 queues and every wait for a context reported
+                                    (known failure)
    top-latency           z64c3      Latency bound with bulk jobs at capped 60 iterations,
                                     asserted
    top-latency-shallow   z64c3      The same with BUCKET_DEPTH of one pass (144 slots)
