@@ -21,6 +21,7 @@ TOP_TESTS   :=
 all: model sim
 
 include dv/builds.mk
+include dv/formal/formal.mk
 include model/model.mk
 include dv/tb/tb.mk
 include syn/synth.mk

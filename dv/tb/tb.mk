@@ -9,7 +9,8 @@ TB_RTL      := $(shell grep -v '^+' rtl/qld.f)
 TB_JOBS     ?= 2
 TB_TRACE    ?= 0
 TB_PUBLIC   := $(TB_DIR)/tb_public.vlt
-TB_DEPS     := $(TB_SRC) $(TB_HDR) $(TB_RTL) rtl/qld.f $(TB_PUBLIC) model/qld_model.h $(OBJ)/libqldmodel.a
+TB_DEPS     := $(TB_SRC) $(TB_HDR) $(TB_RTL) rtl/qld.f $(TB_PUBLIC) model/qld_model.h $(OBJ)/libqldmodel.a \
+               $(FORMAL_SVA) dv/formal/qld_prop.svh
 
 TB_VFLAGS   := --cc --exe --build -j $(TB_JOBS) --threads 1 --top-module qld_top \
                --assert --x-assign unique --x-initial unique -Wno-fatal \
@@ -25,7 +26,7 @@ endif
 # $(1) executable, $(2) the words Z NUM_CTX MSG_W NUM_QUEUES MAX_ROWS
 define tb_verilate
 	@mkdir -p $(1).vl
-	$(VERILATOR) $(TB_VFLAGS) $(TB_PUBLIC) -f rtl/qld.f \
+	$(VERILATOR) $(TB_VFLAGS) $(TB_PUBLIC) -f rtl/qld.f -Idv/formal $(FORMAL_SVA) \
 	  -GZ=$(word 1,$(2)) -GNUM_CTX=$(word 2,$(2)) -GMSG_W=$(word 3,$(2)) \
 	  -GNUM_QUEUES=$(word 4,$(2)) -GMAX_ROWS=$(word 5,$(2)) \
 	  -CFLAGS "-DQLD_Z=$(word 1,$(2)) -DQLD_NUM_CTX=$(word 2,$(2)) -DQLD_MSG_W=$(word 3,$(2))" \

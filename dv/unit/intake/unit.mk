@@ -4,7 +4,8 @@
 
 INTAKE_DIR := $(OBJ)/unit/intake
 INTAKE_SRC := rtl/qld_pkg.sv rtl/qld_queues.sv rtl/qld_intake.sv dv/unit/intake/intake_bench.sv \
-              dv/unit/intake/tb_intake.sv
+              dv/unit/intake/tb_intake.sv \
+              dv/formal/qld_queues_props.sv
 
 UNIT_TESTS += unit-intake
 
@@ -14,10 +15,10 @@ INTAKE_WAIVERS := -Wno-UNUSEDPARAM -Wno-SYMRSVDWORD
 
 .PHONY: unit-intake
 
-$(INTAKE_DIR)/Vtb_intake: $(INTAKE_SRC) rtl/qld_assert.svh rtl/qld_lint.vlt dv/unit/intake/unit.mk
+$(INTAKE_DIR)/Vtb_intake: $(INTAKE_SRC) rtl/qld_assert.svh dv/formal/qld_prop.svh rtl/qld_lint.vlt dv/unit/intake/unit.mk
 	@mkdir -p $(INTAKE_DIR)
 	$(VERILATOR) --binary --timing --timescale 1ns/1ps --assert -Wall $(INTAKE_WAIVERS) \
-	  --x-assign unique --x-initial unique -Irtl --top-module tb_intake --Mdir $(INTAKE_DIR) \
+	  --x-assign unique --x-initial unique -Irtl -Idv/formal --top-module tb_intake --Mdir $(INTAKE_DIR) \
 	  -o Vtb_intake -j $(JOBS) rtl/qld_lint.vlt $(INTAKE_SRC)
 
 # The summary line is printed last, after any simulator messages

@@ -6,7 +6,8 @@ SCHED_DIR := $(OBJ)/unit/sched
 SCHED_SRC := rtl/qld_pkg.sv rtl/qld_share.sv rtl/qld_sched_bank.sv rtl/qld_sched_stall.sv \
              rtl/qld_sched.sv \
              dv/unit/sched/sched_bench.sv \
-             dv/unit/sched/tb_sched.sv
+             dv/unit/sched/tb_sched.sv \
+             dv/formal/qld_share_props.sv dv/formal/qld_sched_props.sv
 
 UNIT_TESTS += unit-sched
 
@@ -16,11 +17,11 @@ SCHED_WAIVERS := -Wno-UNUSEDPARAM -Wno-SYMRSVDWORD
 
 .PHONY: unit-sched
 
-$(SCHED_DIR)/Vtb_sched: $(SCHED_SRC) rtl/qld_assert.svh rtl/qld_lint.vlt dv/unit/sched/sched.vlt \
+$(SCHED_DIR)/Vtb_sched: $(SCHED_SRC) rtl/qld_assert.svh dv/formal/qld_prop.svh rtl/qld_lint.vlt dv/unit/sched/sched.vlt \
                         dv/unit/sched/unit.mk
 	@mkdir -p $(SCHED_DIR)
 	$(VERILATOR) --binary --timing --timescale 1ns/1ps --assert -Wall $(SCHED_WAIVERS) \
-	  --x-assign unique --x-initial unique -Irtl --top-module tb_sched --Mdir $(SCHED_DIR) \
+	  --x-assign unique --x-initial unique -Irtl -Idv/formal --top-module tb_sched --Mdir $(SCHED_DIR) \
 	  -o Vtb_sched -j $(JOBS) rtl/qld_lint.vlt dv/unit/sched/sched.vlt $(SCHED_SRC)
 
 # The summary line is printed last, after any simulator messages
