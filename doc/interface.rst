@@ -121,7 +121,8 @@ meet in one cycle are covered in section 7.5.
 A job waits in its queue until a free context admits it. Admission takes the
 head of a queue, so the jobs of one queue are admitted in order. The context
 then sends one sense request, loads the planes, decodes and, once the output
-of the job has been sent, becomes free again. Queues are independent, so jobs
+of the job has been sent, becomes free again. Section 8.1 gives which queue a
+free context admits and which contexts each class may use. Queues are independent, so jobs
 of different queues complete in any order.
 
 HARD and soft jobs (SOFT1 to SOFT3) are admitted alike, and the sense request
@@ -140,7 +141,9 @@ leave in sequence order whatever their results.
 -----------------
 
 For every admitted job the block raises one sense request. The request carries
-the load tag that every beat of the job must carry back. The generation of a
+the load tag that every beat of the job must carry back. The context of the tag
+is the context that admitted the job, and while the reserve of section 8.1 is
+in effect only a latency-class request names the highest context. The generation of a
 context's load is one more (modulo 16) than that of its previous load, so two
 loads of one context in a row never share a tag. A job that completes without
 a load (section 9.1) leaves the generation unchanged. The layout of the
@@ -614,7 +617,8 @@ another belong to the same cycle. A context is occupied from the cycle in which
 the first slot of its first pass issues to the decision of its final pass. A
 chased pass 0 therefore counts as occupied while its load completes, and a
 context that is loading with no pass started, or done and waiting for output,
-is not occupied. The control bits are given in Table 14.
+is not occupied. PERF_HELD counts held passes as section 8.2 defines them. The
+control bits are given in Table 14.
 
 .. table:: Table 14. PERF_CTRL register
 
@@ -751,32 +755,51 @@ context is reserved for latency-class jobs and no bulk job is admitted to it.
 The bit is set at reset. Firmware that runs no latency class clears it, and
 bulk jobs may then be admitted to every context. When the bit is set again, a
 bulk job that holds the highest context runs to its end, and no further bulk
-job is admitted there. SCHED_STATUS bit 0 reads 1 while the reserve bit is set
-and the highest context is free or holds a latency-class job, so it shows when
-the reserve is in effect again. Latency-class jobs may also take a shared
-context, but only while no bulk queue has a descriptor waiting, so latency
-work can never hold every context while bulk work waits.
+job is admitted there. A bulk admission picked in the decode cycle of the
+write that sets the bit still takes place.
 
-Within a class, heads are admitted in order of an admission key, largest
-first, and equal keys go in round-robin order after the last admission. The
-key is the deficit of the queue per unit of weight, less 1,024 slots per unit
-of weight for every context that holds a job of the queue that is loading,
-ready or decoding. A queue is therefore given contexts in proportion to its
-weight as well as to the credit it is owed, and a heavy queue holds enough
-contexts to take its share. The key is defined in Table 14.
+SCHED_STATUS bit 0 reads 1 while the reserve bit is set, the highest context
+is free or holds a latency-class job, and no bulk admission to the highest
+context is under way. It therefore shows when the reserve is in effect again,
+and once it reads 1 it stays 1 until the reserve bit is cleared.
 
-.. table:: Table 14. Admission key of a queue
+While the reserve is set, a latency-class job takes the reserved context when
+it is free. Latency-class jobs may also take any other context, but only while
+no bulk queue has a descriptor waiting, so latency work can never hold every
+context while bulk work waits. With the reserve cleared every context is
+shared in this way.
+
+Within a class, a queue that holds no context goes ahead of every queue that
+holds one. A queue holds a context while a job of the queue is loading, ready
+or decoding there, so a queue whose job has ended, or whose packet is still
+being sent, holds none. Within each group heads are admitted in order of the
+admission key of Table 17, largest first, and equal keys go in round-robin
+order after the last admission. The key is the deficit of the queue less
+1,024 slots for the job to be admitted and for every context the queue
+holds, per unit of weight.
+
+.. table:: Table 17. Admission key of a queue
 
    ======  ==================================================================
    Term    Definition
    ======  ==================================================================
    R       round(65,536 / W), where W is the weight of the queue
    D       Deficit of the queue, saturated to the range -524,288 to 524,287
-   N       Contexts holding a job of the queue that is loading, ready or
+   N       Contexts that hold a job of the queue that is loading, ready or
            decoding
-   Key     floor(D x R / 65,536) - floor(N x R / 64), saturated to the range
-           -32,768 to 32,767
+   Key     floor(D x R / 65,536) - floor((N + 1) x R / 64), saturated to the
+           range -32,768 to 32,767
    ======  ==================================================================
+
+As a result, every backlogged queue holds a context where the bulk contexts
+suffice. Where they do not, a queue whose job has ended keeps its context for
+its next job only while its key is above the key of every queue that waits
+without a context, and otherwise the waiting queue with the largest key takes
+it. A waiting queue gains credit up to 1,024 slots (section 8.2), where its key
+is 0 and above that of every queue owed less than 1,024 slots, so it is
+admitted at one of the next context releases and no queue waits without bound.
+A heavier queue owed the same deficit has the larger key, so the heaviest
+queues tend to keep their contexts and the lightest take turns.
 
 The D term of each queue is refreshed once every NUM_QUEUES cycles, so an
 admission can see a deficit up to NUM_QUEUES + 5 cycles old. N is two or
@@ -788,20 +811,72 @@ shows in N.
 
 Every issued slot is charged to the queue of its job, latency class included,
 and lowers that queue's deficit by one. A queue is backlogged while it has a
-descriptor waiting or a job admitted and not yet decided. When no backlogged
-queue has a positive deficit, a round begins and every backlogged queue gains
-weight x QUANTUM slots. A queue that stops being backlogged forfeits a positive
-deficit and keeps a negative one. The credit granted therefore always equals
-the slots charged, plus the credit forfeited, plus the sum of the deficits.
+descriptor waiting or a job admitted and not yet decided. A round begins when
+some queue is backlogged and no queue that holds a context (section 8.1) has a
+positive deficit. A queue waiting without a context does not hold a round
+back, because it cannot be charged. In a round every backlogged queue that
+holds a context gains weight x QUANTUM slots. A backlogged queue that holds no
+context gains the smaller of weight x QUANTUM and 1,024 slots less its deficit,
+where a negative deficit counts as zero and a deficit of 1,024 or more gains
+nothing. A queue that stops being backlogged forfeits a positive deficit and
+keeps a negative one. Credit held back by the 1,024-slot cap is not granted,
+so the credit granted always equals the slots charged, plus the credit
+forfeited, plus the sum of the deficits.
 
 At every pass boundary the next pass is chosen among the contexts that can
-start at once. A latency-class context goes first while the token bucket holds
-at least one pass of slots of its code, and it then keeps the pipeline for its
-following passes while the bucket still holds a pass of slots at each
-decision. Otherwise the context whose queue has the largest deficit goes first.
-The token bucket gains BUCKET_RATE / 256 slots every cycle up to BUCKET_DEPTH
-and loses one slot for every latency-class slot issued, down to zero. A write
-to BUCKET_DEPTH also fills the bucket to the new depth.
+start at once. In the rules below, S is the slot count of the code of a
+context (CODE_SLOTS of its code slot) and H the hold of that code. A context of
+a latency-class queue has priority while the token bucket holds at least S
+slots, and a latency job that starts pass 0 with priority keeps it until the
+job ends, whatever the bucket holds. The order of a pick is given in Table 17.
+
+.. table:: Table 17. Pass pick order
+
+   ===  ============================================================================
+   #    Rule
+   ===  ============================================================================
+   1    A context with priority goes ahead of one without
+   2    Then the context whose queue has the larger deficit goes first
+   3    Then round-robin order after the context of the latest pass start
+   ===  ============================================================================
+
+A context whose pass has ended and whose decision is pending can hold the
+pipeline idle, and it then starts its next pass after the self-loop turnaround
+of 14 + H cycles. This is a held pass. The context holds while one of the
+conditions of Table 18 applies, and any other context that can start goes at
+once when none applies. A hold ends without a pass when the decision ends the
+job. The deficits compared are saturated to -32,768 to 32,767 slots and can be
+up to four cycles old.
+
+.. table:: Table 18. Held passes
+
+   ===================  ===========================================================
+   Context              Holds while
+   ===================  ===========================================================
+   Latency, priority    Always, except in the cycle in which its chased pass is
+                        given up (section 8.3)
+   Any other            Its queue's deficit exceeds that of the queue of every
+                        other context that can start by more than S, at least one
+                        such context exists and none has priority, the pass in
+                        flight is below iter_cap, and no abort of its queue waits
+   ===================  ===========================================================
+
+PERF_HELD counts the held passes that start after at least one cycle in which
+the pipeline was free and another context could have started. A held pass of
+the default code costs 14 idle cycles, so back-to-back held passes issue 144 of
+every 158 cycles (91.1%), and a queue that holds one context can take more than
+every other pass and make up the passes it lost while its next job loaded.
+
+The token bucket level is a signed number of slots with eight fraction bits.
+Every cycle it gains BUCKET_RATE / 256 slots up to BUCKET_DEPTH, and every
+latency-class slot issued takes one slot. The debit of a job that keeps
+priority may take the level down to -(iter_cap + 1) x S, which is the job's
+capped passes in slots, and the debit of any other latency job stops at zero.
+A debit that would pass its limit leaves the level at that limit, or unchanged
+when the level is already below it. BUCKET_LEVEL reads the level in whole
+slots, rounded down, as a signed value. A write to BUCKET_DEPTH fills the
+bucket to the new depth. No context gains priority from the bucket until the
+level is back at S, so the bucket rate still limits latency work over time.
 
 8.3 Chasing
 -----------
@@ -812,7 +887,11 @@ with the loader and ends no earlier than a pass started after the load. A slot
 issues only once its block column has been written, and a bubble issues
 otherwise. A chased pass that has issued 32 bubbles in total is abandoned and
 run again from its first slot once the load is complete, so a paused or
-interleaved load costs the pipeline at most 32 idle cycles.
+interleaved load costs the pipeline at most 32 idle cycles. The abandoned pass
+ends with a closing slot that carries no circulant, and the next pass may start
+in the cycle after it. While the load stays paused the other contexts run and
+are staged as usual. Once the load is complete, the job's pass 0 goes at the
+next pass boundary like any latency pass 0 with priority.
 
 The sense source must send the segments of a pending latency-class load ahead
 of those of other loads at every segment boundary. A source that interleaves
@@ -861,8 +940,12 @@ first at segment boundaries (section 8.3), and bulk passes are of the default
 code's 144 slots. A bulk code whose pass is longer than 144 slots adds the
 excess of its pass over 144 slots to the bound, because the latency job can
 wait for a whole bulk pass at its first boundary. The token bucket must hold
-at least one pass of the latency job's code when the job arrives, and the
-bound applies to a job accepted while SCHED_STATUS bit 0 reads 1.
+at least one pass of the latency job's code when the job arrives, so that the
+job starts pass 0 with priority and keeps it to its end (section 8.2). That
+holds for any BUCKET_DEPTH of at least one pass. The bound applies to a job
+accepted while SCHED_STATUS bit 0 reads 1, and it makes no assumption about
+bank S, because a restore that is still running when a latency pass 0 with
+priority waits to start is cancelled and made again later.
 
 9. Job Ends, Abort and Reset
 ============================
@@ -870,10 +953,10 @@ bound applies to a job accepted while SCHED_STATUS bit 0 reads 1.
 9.1 Job Outcomes
 ----------------
 
-A job ends in one of the ways of Table 14. The job keeps its context until
+A job ends in one of the ways of Table 18. The job keeps its context until
 its packet has been sent. A status beat alone carries no data beats.
 
-.. table:: Table 14. Job outcomes
+.. table:: Table 18. Job outcomes
 
    ==============================================  ==============  ===========  ==========================
    Event                                           result          reason       Packet
@@ -898,11 +981,11 @@ runs to its end and its result is discarded.
 ---------------
 
 A write of q to ABORT ends every job of queue q that was accepted before the
-write, and only those. Each job ends once, with the outcome of Table 15 for
+write, and only those. Each job ends once, with the outcome of Table 19 for
 the state it is in when the abort reaches the scheduler. Jobs of other queues
 are not affected, and no context of another queue is freed early.
 
-.. table:: Table 15. Outcome of a queue abort
+.. table:: Table 19. Outcome of a queue abort
 
    ====================================================  ==================================================
    State of the job                                      Outcome
@@ -924,10 +1007,10 @@ are not affected, and no context of another queue is freed early.
    Packet started                                        The packet is sent whole with the job's own result
    ====================================================  ==================================================
 
-Table 16 gives the outcome where the abort meets another event of the same
+Table 20 gives the outcome where the abort meets another event of the same
 job in one cycle.
 
-.. table:: Table 16. Abort meeting another event
+.. table:: Table 20. Abort meeting another event
 
    ================================================  ==================================================
    Event in the abort cycle                          Outcome

@@ -101,6 +101,7 @@ module qld_top
   pass_cmd_t                                                 pass_cmd;
   logic                                                      seq_ready;
   logic                                                      seq_ready_next;
+  logic                                                      give_up;
   logic                                                      abandon_valid;
   tag_t                                                      abandon_tag;
   logic                                                      f_load;
@@ -173,7 +174,8 @@ module qld_top
   perf_t                                                     perf;
   logic         [NUM_QUEUES-1:0][     PERF_W-1:0]            perf_charged;
   logic         [NUM_QUEUES-1:0][  DEFICIT_W-1:0]            queue_deficit;
-  logic         [   TOKEN_W-1:0]                             tokens;
+  logic         [   TOKEN_W+1:0]                             tokens;
+  logic                                                      reserve_effect;
 
   // ---------------------------------------------------------------------------
   // Intake and scheduling
@@ -228,6 +230,7 @@ module qld_top
       .charged_i        (perf_charged),
       .deficit_i        (queue_deficit),
       .tokens_i         (tokens),
+      .reserve_effect_i (reserve_effect),
       .stray_i          (stray),
       .load_end_valid_i (load_end_valid),
       .load_end_reason_i(load_end_reason),
@@ -237,7 +240,7 @@ module qld_top
   );
 
   // A status beat leaving ends one job of its queue
-  assign record_valid    = m_axis_tvalid_o && m_axis_tready_i && m_axis_tuser_o.status;
+  assign record_valid = m_axis_tvalid_o && m_axis_tready_i && m_axis_tuser_o.status;
 
   qld_sched #(
       .NUM_CTX   (NUM_CTX),
@@ -272,6 +275,7 @@ module qld_top
       .seq_ready_i        (seq_ready),
       .seq_ready_next_i   (seq_ready_next),
       .slot_i             (slot),
+      .give_up_i          (give_up),
       .abandon_valid_i    (abandon_valid),
       .abandon_tag_i      (abandon_tag),
       .pass_result_valid_i(pass_result_valid),
@@ -292,7 +296,8 @@ module qld_top
       .perf_o             (perf),
       .charged_o          (perf_charged),
       .deficit_o          (queue_deficit),
-      .tokens_o           (tokens)
+      .tokens_o           (tokens),
+      .reserve_effect_o   (reserve_effect)
   );
 
   // ---------------------------------------------------------------------------
@@ -355,6 +360,7 @@ module qld_top
       .f_load_o        (f_load),
       .f_src_o         (f_src),
       .slot_o          (slot),
+      .give_up_o       (give_up),
       .abandon_valid_o (abandon_valid),
       .abandon_tag_o   (abandon_tag)
   );
