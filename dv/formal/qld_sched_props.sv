@@ -20,6 +20,9 @@ module qld_sched_props
 
     input ctx_info_t [NUM_CTX-1:0] ctx_info_o,
 
+    input logic             admit_valid_o,
+    input logic [CTX_W-1:0] admit_ctx_o,
+
     input logic         pass_start_o,
     input pass_cmd_t    pass_cmd_o,
     input logic         seq_ready_i,
@@ -56,7 +59,8 @@ module qld_sched_props
     input logic                hold_q,
     input tag_t                hold_tag_q,
     input logic                cancel_drain_q,
-    input logic                cancel_restore_q
+    input logic                cancel_restore_q,
+    input logic                s_cancel_restore_o
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -148,6 +152,18 @@ module qld_sched_props
   `QLD_REQUIRE(m_release_done, !release_valid_i || release_known)
   `QLD_REQUIRE(m_started_done, (out_started_i & ~(done | done_q)) == '0)
 
+  // A take may meet a running restore only if the restore is cancelled in
+  // that cycle, which qld_cnu sees a cycle later
+  logic take_over_restore_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      take_over_restore_q <= 1'b0;
+    end else begin
+      take_over_restore_q <= fire && fire_cmd.s_take_b && rest_q && !restore_done_i;
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Jobs named by bank S
   // ---------------------------------------------------------------------------
@@ -168,12 +184,17 @@ module qld_sched_props
   logic pick_live;
   logic start_live;
   logic start_running;
+  logic admit_free;
 
   always_comb begin
+    admit_free    = 1'b0;
     pick_live     = 1'b0;
     start_live    = 1'b0;
     start_running = 1'b0;
     for (int c = 0; c < NUM_CTX; c++) begin
+      if (admit_ctx_o == CTX_W'(c)) begin
+        admit_free = free[c];
+      end
       if (pick_ctx == CTX_W'(c)) begin
         pick_live = !free[c] && !done[c] && fire_cmd.tag == ctx_info_o[c].tag;
       end
@@ -187,7 +208,9 @@ module qld_sched_props
   // ---------------------------------------------------------------------------
   // Properties
   // ---------------------------------------------------------------------------
-  // A pick names a live context that has no pass in flight
+  // A job is admitted only to a free context, and a pass picks a live context
+  // that has no pass in flight
+  `QLD_PROVE(p_admit_free, !admit_valid_o || admit_free)
   `QLD_PROVE(p_pick_live, !fire || pick_live)
   `QLD_PROVE(p_start_live, !pass_start_o || start_live)
   `QLD_PROVE(p_one_pass, !pass_start_o || !start_running)
@@ -202,7 +225,8 @@ module qld_sched_props
   `QLD_PROVE(p_hold_live, !hold_q || names_job(ctx_info_o, hold_tag_q))
   `QLD_PROVE(p_from_s_held, !(fire && fire_cmd.f_src == FSRC_S)
              || (hold_q && hold_tag_q == fire_cmd.tag))
-  `QLD_PROVE(p_take_s_idle, !(fire && fire_cmd.s_take_b) || (!drain_q && !rest_q && !take_pend_q))
+  `QLD_PROVE(p_take_s_idle, !(fire && fire_cmd.s_take_b) || (!drain_q && !take_pend_q))
+  `QLD_PROVE(p_take_stops_restore, !take_over_restore_q || s_cancel_restore_o)
 
   // ---------------------------------------------------------------------------
   // Reachability
@@ -212,6 +236,7 @@ module qld_sched_props
   `QLD_REACH(r_restore_beside_drain, restore_valid_o && drain_q)
   `QLD_REACH(r_take, pass_start_o && pass_cmd_o.s_take_b)
   `QLD_REACH(r_freed_after_s, release_valid_i && hold_q)
+  `QLD_REACH(r_take_over_restore, take_over_restore_q)
 
 endmodule
 
@@ -224,6 +249,8 @@ bind qld_sched qld_sched_props #(
     .abort_valid_i      (abort_valid_i),
     .abort_queue_i      (abort_queue_i),
     .ctx_info_o         (ctx_info_o),
+    .admit_valid_o      (admit_valid_o),
+    .admit_ctx_o        (admit_ctx_o),
     .pass_start_o       (pass_start_o),
     .pass_cmd_o         (pass_cmd_o),
     .seq_ready_i        (seq_ready_i),
@@ -255,5 +282,6 @@ bind qld_sched qld_sched_props #(
     .hold_q             (hold_q),
     .hold_tag_q         (hold_tag_q),
     .cancel_drain_q     (s_cancel_drain_o),
-    .cancel_restore_q   (s_cancel_restore_o)
+    .cancel_restore_q   (s_cancel_restore_o),
+    .s_cancel_restore_o (s_cancel_restore_o)
 );
