@@ -330,3 +330,183 @@ The cases of Table 7 are part of the plan but have no test yet.
    A chased load pauses for 2,000 cycles while bulk work runs    Chasing
    Latency job arrives while two bulk contexts alternate         Latency class
    ============================================================  ==============================
+
+6. Formal Proofs
+================
+
+6.1 Properties
+--------------
+
+Five units are proved with SymbiYosys at small sizes. The properties of a unit
+are written once, in a property module under dv/formal/ that is bound into the
+unit. With FORMAL defined, the macros of dv/formal/qld_prop.svh make each
+property an immediate assertion in a clocked block, which is the form Yosys
+reads. Without it they make a concurrent assertion, so the same properties
+also run in every Verilator build that contains the unit: the top-level
+harness, unit-intake (qld_queues), unit-llrmap (qld_ctxmem) and unit-sched
+(qld_sched and qld_share).
+
+The inputs of a unit are constrained by assumptions taken from the interface
+specification and from the port contracts of its neighbours. In simulation
+the assumptions are checked like assertions, so the tests also show that the
+neighbours keep each contract. A proof starts in reset, and reset may be asserted
+again in any later cycle. Where a property needs state that the ports do not
+show, such as the place of one watched descriptor, the property module keeps
+that state itself, and invariants over the unit's own registers carry the
+induction.
+
+Table 8 lists the properties of each unit.
+
+.. table:: Table 8. Proved properties
+
+   ==========  ===============================================================================
+   Unit        Properties
+   ==========  ===============================================================================
+   qld_queues  Any one accepted descriptor reaches the head of its queue after exactly the
+               descriptors ahead of it have been popped, with its own fields, sequence number
+               and reason (DESC, or queue abort when an abort of its queue came after its
+               acceptance). Full, empty, desc_ready_o, the bad flag and the drop flag are exact
+               against a count of pushes and pops
+   qld_out     Every status beat belongs to exactly one job whose context is DONE and has sent
+               no record, and carries that job's result, reason, iterations, flips and
+               syndrome weight. The records of a queue carry sequence numbers 0, 1, 2 and so
+               on. A context is released once and only after its record. Data beats belong to
+               a job whose record is still to come, and hard-decision reads name the job being
+               sent
+   qld_ctxmem  Every RAM enable of the context comes from an access that names the context,
+               every write (the merge write-back included) carries the tag of the job that owns
+               it, and read data leaves the context only for its own read of the cycle before
+   qld_share   The deficit of every queue equals the credit granted to it less the slots
+               charged to it and the credit it forfeited. Every issued slot is charged once.
+               The token bucket stays at or below its depth and above the largest debt, a debit
+               of a job without kept priority stops at zero, and a debit of a job that keeps it
+               stops at minus its capped passes, (iter_cap + 1) x slots. In a bounded run of
+               its own, the carry-save granted and forfeited totals equal the sums of the
+               credits and forfeits, and granted equals charged plus forfeited plus the
+               deficits, live and in every snapshot
+   qld_sched   A job is admitted only to a FREE context. A pass starts only for a live context
+               that is not DONE, and never while a pass of that context is in flight. Bank S
+               holds the check state of one job: a held copy is alone in S, a drain and a
+               restore never name the same job, and every job that S names is live. A pass
+               takes F from S only for the job held there. S takes B only with no drain or
+               take pending, and a restore still running then is cancelled in the same cycle
+   ==========  ===============================================================================
+
+Table 9 gives the assumptions. Each one is also an assertion in the Verilator
+builds.
+
+.. table:: Table 9. Input assumptions
+
+   ==========  ===============================================================================
+   Unit        Assumptions
+   ==========  ===============================================================================
+   qld_queues  Only a valid head is popped, and an abort names a built queue
+   qld_out     Every context is FREE in the first cycle after reset, its tag names its own
+               index and its queue is built. A DONE context keeps its job, queue, sequence
+               number, code and class, keeps its record from the cycle after its packet has
+               started, and leaves DONE only to FREE and only after its release. Two live
+               contexts never hold the same queue and sequence number. The sizes and output
+               mode of a code slot held by a DONE context do not change
+   qld_ctxmem  Every access that names the context carries the tag of its owner, and the
+               owner does not change in the cycle after a loader access
+   qld_share   Every context holds a built queue, and a code slot holds at most 296 slots. The
+               totals run also fixes the weights at 1 to 4 and the quantum at its reset value
+   qld_sched   One pass result per started pass, issued slots only for passes in flight, a
+               pass start only when qld_seq is ready, bank moves reported only when asked for,
+               a restore never ending before the drain it overlaps, abandons only of chased
+               passes, load ends only of running loads, aborts of built queues, and starts and
+               releases only of DONE jobs, one release each
+   ==========  ===============================================================================
+
+The proofs cut logic that no property depends on, which only widens what is
+proved. The RAMs of qld_ctxmem return a free value in every cycle
+(dv/formal/qld_ram_sp_free.sv). qld_share has the outputs of its multipliers,
+admission keys and pick order cut to free values, and the qld_sched proof cuts
+the whole of qld_share, so every pick order and bucket level is covered.
+
+6.2 Runs
+--------
+
+``make formal`` runs every task of Table 11 and every broken copy of Table 10,
+with work folders under obj/formal/, and ``make formal-UNIT-TASK`` runs one
+task. A proof by k-induction
+passes its base case and its induction step at the depth given, and a bounded
+proof checks every trace of that many cycles from reset. sby ends with 0 only
+on a pass, so a failed property, an undecided induction, a timeout or an error
+fails the target. ``make formal-ci`` runs the tasks that finish within five
+minutes on one core.
+
+Every unit also has a cover task, which must reach each of its cover
+statements, so that no proof passes because the assumptions leave no trace.
+The covers reach, among others, a full queue, a watched descriptor with seven
+ahead of it, one popped after an abort of its queue, two records of one queue
+in order, a release beside another finished job, a merge write-back beside a
+decoder read, an owner change, a bucket in debt at the floor of its job, a
+second pass of a job, a pass started from S, a restore overlapping a drain and
+a take that stops a restore.
+
+Each proof is also run against a copy of the RTL with one line broken, and
+``make formal-broken`` fails unless every copy fails its proof. Table 10 names
+the faults.
+
+.. table:: Table 10. Broken copies
+
+   ==========  =================================================  ==========================
+   Unit        Fault in the copy                                  First property to fail
+   ==========  =================================================  ==========================
+   qld_queues  Full one entry early                               p_full_exact
+   qld_out     A context in order when its sequence number is     p_eligible_order
+               not the next one of its queue
+   qld_ctxmem  Loader writes taken whatever context they name     p_chan_load_self
+   qld_share   A slot charged to every queue but its own          p_every_slot_charged
+   qld_sched   The same context picked again while its pass is    p_one_pass
+               in flight
+   ==========  =================================================  ==========================
+
+Table 11 gives the runs. Sizes are those of the sby files. The times are
+wall-clock times of single runs on the shared machine with other jobs running,
+so they vary by a factor of about two.
+
+.. table:: Table 11. Proof runs
+
+   ================  ===================================  ==================  ========  ==========  =======
+   Task              Size                                 Mode                Time      Covers      CI
+   ================  ===================================  ==================  ========  ==========  =======
+   qld_queues        NUM_QUEUES = 4                       k-induction, 3      55 s      4 of 4      yes
+   qld_out           Z = 16, NUM_CTX = 3, NUM_QUEUES = 4  k-induction, 3      53 s      4 of 4      yes
+   qld_ctxmem        Z = 16, MSG_W = 5, MAX_ROWS = 8,     k-induction, 3      10 s      5 of 5      yes
+                     context 1
+   qld_share         NUM_CTX = 3, NUM_QUEUES = 4          k-induction, 2      73 s      6 of 6      yes
+   qld_share totals  NUM_CTX = 3, NUM_QUEUES = 4,         bounded, 7          78 s      (as above)  yes
+                     weights 1 to 4, QUANTUM 64
+   qld_sched         NUM_CTX = 3, NUM_QUEUES = 4          bounded, 24         1,003 s   6 of 6      no
+   ================  ===================================  ==================  ========  ==========  =======
+
+The cover tasks take 8 s to 123 s and the broken copies 6 s to 192 s.
+
+6.3 Limits
+----------
+
+The proofs are made at small sizes only, and each unit is proved alone
+against its assumptions. The isolation of the context memories is proved for
+qld_ctxmem under the tag contract of its producers. Of the producers, only the
+hard-decision reads of qld_out (p_read_owner) and the pass commands of
+qld_sched (p_start_live) are proved to carry the owner's tag. The loader, the
+sequencer and the write-back paths of qld_cnu and qld_vnu are checked in
+simulation only.
+
+qld_sched is proved only to a depth of 24 cycles. The bound covers admission,
+a load end, several passes and a complete take, drain and restore, because
+the assumptions let results and bank moves arrive after a single cycle, but
+not the real pass length. k-induction was not tried, because the context
+table, bank S and the chase state would need many more invariants.
+
+The carry-save granted and forfeited totals of qld_share are checked only to a
+depth of 7 cycles, at fixed weights and the reset quantum. With free credits
+the solvers (yices, boolector, bitwuzla and abc) did not get past the first
+round at cycle 5 in runs of up to ten minutes, with fixed credits not past
+cycle 7 in eight minutes, and k-induction did not finish either. An equality
+between a carry-save tree and the sum of its terms is hard for them. The same
+identity is asserted in every simulation (a_credit_conserved and
+p_credit_conserved), and the credit of each queue is proved without bound
+through p_queue_accounted.

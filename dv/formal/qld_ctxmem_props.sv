@@ -7,9 +7,8 @@
 module qld_ctxmem_props
   import qld_pkg::*;
 #(
-    parameter int unsigned Z       = 256,
-    parameter int unsigned INDEX   = 0,
-    parameter int unsigned SAVE_AW = 1
+    parameter int unsigned Z     = 256,
+    parameter int unsigned INDEX = 0
 ) (
     // Only some fields of the structured ports are checked
     /* verilator lint_off UNUSEDSIGNAL */
@@ -26,11 +25,11 @@ module qld_ctxmem_props
     input logic [LANES-1:0] sign_wr_valid_i,
     input tag_t             sign_wr_tag_i,
 
-    input logic             hd_wr_valid_i,
-    input tag_t             hd_wr_tag_i,
-    input logic             hd_rd_valid_i,
-    input tag_t             hd_rd_tag_i,
-    input logic [    Z-1:0] hd_rdata_o,
+    input logic         hd_wr_valid_i,
+    input tag_t         hd_wr_tag_i,
+    input logic         hd_rd_valid_i,
+    input tag_t         hd_rd_tag_i,
+    input logic [Z-1:0] hd_rdata_o,
 
     input logic chan_wr_valid_i,
     input tag_t chan_wr_tag_i,
@@ -44,17 +43,17 @@ module qld_ctxmem_props
     input logic [SAVE_W-1:0] save_rd_data_o,
 
     // RAM enables and the merge write-back
-    input logic [    1:0]      chan_rd_use,
-    input logic [    1:0]      chan_wb_use,
-    input logic [    1:0]      chan_op_use,
+    input logic [      1:0]      chan_rd_use,
+    input logic [      1:0]      chan_wb_use,
+    input logic [      1:0]      chan_op_use,
     input logic [LANES-1:0][1:0] sign_rd_bank,
     input logic [LANES-1:0][1:0] sign_wr_bank,
-    input logic                hd_en,
-    input logic                hd_wr_hit,
-    input logic                save_en,
-    input logic                save_wr_hit,
-    input logic                merge_q,
-    input tag_t                merge_tag_q
+    input logic                  hd_en,
+    input logic                  hd_wr_hit,
+    input logic                  save_en,
+    input logic                  save_wr_hit,
+    input logic                  merge_q,
+    input tag_t                  merge_tag_q
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -153,15 +152,15 @@ module qld_ctxmem_props
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_sign
     `QLD_PROVE(p_sign_read_self, sign_rd_bank[lane] == '0 || sign_rd_self[lane])
-    `QLD_PROVE(p_sign_write_self, sign_wr_bank[lane] == '0
-               || (sign_wr_valid_i[lane] && sign_wr_tag_i.ctx == SELF))
+    `QLD_PROVE(p_sign_write_self,
+               sign_wr_bank[lane] == '0 || (sign_wr_valid_i[lane] && sign_wr_tag_i.ctx == SELF))
     `QLD_PROVE(p_sign_data_own, sign_read_q[lane] || sign_rdata_o[lane] == '0)
   end
 
   // Every write lands in the memory of the job that owns the context
   `QLD_PROVE(p_merge_owner, !merge_q || (owner_valid_i && merge_tag_q == owner_i))
-  `QLD_PROVE(p_load_write_owner, chan_op_use == '0 || chan_wr_merge_i
-             || (owner_valid_i && chan_wr_tag_i == owner_i))
+  `QLD_PROVE(p_load_write_owner,
+             chan_op_use == '0 || chan_wr_merge_i || (owner_valid_i && chan_wr_tag_i == owner_i))
 
   // Read data leaves the context only for its own read of the cycle before
   `QLD_PROVE(p_chan_data_own, chan_read_q || chan_rdata_o == '0)
@@ -180,9 +179,8 @@ module qld_ctxmem_props
 endmodule
 
 bind qld_ctxmem qld_ctxmem_props #(
-    .Z      (Z),
-    .INDEX  (INDEX),
-    .SAVE_AW(SAVE_AW)
+    .Z    (Z),
+    .INDEX(INDEX)
 ) u_ctxmem_props (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),

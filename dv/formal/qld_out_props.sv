@@ -31,28 +31,26 @@ module qld_out_props
     input logic [  CTX_W-1:0] release_ctx_o,
 
     // Packet state, for the inductive step
-    input logic      [           2:0]             state_q,
-    input logic      [     CTX_W-1:0]             cur_ctx_q,
-    input tag_t                                   cur_tag_q,
-    input status_t                                cur_status_q,
-    input logic      [     JOB_W-1:0]             cur_job_q,
-    input logic      [   QUEUE_W-1:0]             cur_queue_q,
-    input logic                                   iss_valid_q,
-    input logic                                   iss_status_q,
-    input logic      [           1:0][BEAT_W-1:0] skid_q,
-    input logic      [           1:0]             skid_count_q,
-    input logic                                   skid_rd_q,
-    input logic                                   skid_wr_q,
-    input logic      [NUM_QUEUES-1:0][ SEQ_W-1:0] next_seq_q,
-    input logic      [   NUM_CTX-1:0]             released_q,
-    input logic      [   NUM_CTX-1:0]             eligible_q
+    input logic    [           2:0]             state_q,
+    input logic    [     CTX_W-1:0]             cur_ctx_q,
+    input tag_t                                 cur_tag_q,
+    input status_t                              cur_status_q,
+    input logic    [     JOB_W-1:0]             cur_job_q,
+    input logic    [   QUEUE_W-1:0]             cur_queue_q,
+    input logic                                 iss_valid_q,
+    input logic                                 iss_status_q,
+    input logic    [           1:0][BEAT_W-1:0] skid_q,
+    input logic    [           1:0]             skid_count_q,
+    input logic                                 skid_rd_q,
+    input logic                                 skid_wr_q,
+    input logic    [NUM_QUEUES-1:0][ SEQ_W-1:0] next_seq_q,
+    input logic    [   NUM_CTX-1:0]             released_q,
+    input logic    [   NUM_CTX-1:0]             eligible_q
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
   localparam logic [2:0] OUT_IDLE = 3'd0;
   localparam logic [2:0] OUT_LOAD = 3'd1;
-  localparam logic [2:0] OUT_DATA = 3'd2;
-  localparam logic [2:0] OUT_STATUS = 3'd3;
   localparam logic [2:0] OUT_WAIT = 3'd4;
   localparam logic [QUEUE_W:0] QUEUE_LIMIT = (QUEUE_W + 1)'(NUM_QUEUES);
 
@@ -61,16 +59,16 @@ module qld_out_props
   // ---------------------------------------------------------------------------
   // Context table history
   // ---------------------------------------------------------------------------
-  logic                               first_q;
-  ctx_info_t [   NUM_CTX-1:0]         info_q;
-  code_cfg_t [CODE_SLOTS-1:0]         code_q;
-  logic      [   NUM_CTX-1:0]         done;
-  logic      [   NUM_CTX-1:0]         done_q;
-  logic      [   NUM_CTX-1:0]         started_q;
-  logic      [   NUM_CTX-1:0]         live;
-  logic      [   NUM_CTX-1:0]         freed_by_release_q;
-  logic      [   NUM_CTX-1:0]         sent_q;
-  logic      [   NUM_CTX-1:0]         release_hit;
+  logic                                  first_q;
+  ctx_info_t [   NUM_CTX-1:0]            info_q;
+  code_cfg_t [CODE_SLOTS-1:0]            code_q;
+  logic      [   NUM_CTX-1:0]            done;
+  logic      [   NUM_CTX-1:0]            done_q;
+  logic      [   NUM_CTX-1:0]            started_q;
+  logic      [   NUM_CTX-1:0]            live;
+  logic      [   NUM_CTX-1:0]            freed_by_release_q;
+  logic      [   NUM_CTX-1:0]            sent_q;
+  logic      [   NUM_CTX-1:0]            release_hit;
   logic      [NUM_QUEUES-1:0][SEQ_W-1:0] records_q;
 
   for (genvar c = 0; c < NUM_CTX; c++) begin : g_ctx
@@ -125,7 +123,8 @@ module qld_out_props
     `QLD_REQUIRE(m_done_leaves_free, !(done_q[c] && !done[c]) || !live[c])
 
     for (genvar d = c + 1; d < NUM_CTX; d++) begin : g_pair
-      `QLD_REQUIRE(m_distinct, !(live[c] && live[d])
+      `QLD_REQUIRE(m_distinct,
+                   !(live[c] && live[d])
                    || ctx_info_i[c].queue != ctx_info_i[d].queue
                    || ctx_info_i[c].seq != ctx_info_i[d].seq)
     end
@@ -133,7 +132,8 @@ module qld_out_props
     for (genvar k = 0; k < CODE_SLOTS; k++) begin : g_code
       logic code_used;
       assign code_used = done_q[c] && done[c] && ctx_info_i[c].code == 1'(k);
-      `QLD_REQUIRE(m_code_stable, !code_used || (code_cfg_i[k].cols == code_q[k].cols
+      `QLD_REQUIRE(m_code_stable,
+                   !code_used || (code_cfg_i[k].cols == code_q[k].cols
                    && code_cfg_i[k].data_cols == code_q[k].data_cols
                    && code_cfg_i[k].full_out == code_q[k].full_out))
     end
@@ -142,20 +142,20 @@ module qld_out_props
   // ---------------------------------------------------------------------------
   // Records sent
   // ---------------------------------------------------------------------------
-  logic               status_beat;
-  logic               data_beat;
-  status_t            record;
-  logic [NUM_CTX-1:0] match;
-  logic [NUM_CTX-1:0] owner;
+  logic                  status_beat;
+  logic                  data_beat;
+  status_t               record;
+  logic    [NUM_CTX-1:0] match;
+  logic    [NUM_CTX-1:0] owner;
 
   assign status_beat = m_axis_tvalid_o && m_axis_tready_i && m_axis_tuser_o.status;
   assign data_beat   = m_axis_tvalid_o && m_axis_tready_i && !m_axis_tuser_o.status;
   assign record      = status_t'(m_axis_tdata_o[$bits(status_t)-1:0]);
 
   // Selections by a context or queue field
-  logic [SEQ_W-1:0]   beat_record_count;
-  logic               read_live;
-  logic               release_live;
+  logic [SEQ_W-1:0] beat_record_count;
+  logic             read_live;
+  logic             release_live;
 
   always_comb begin
     beat_record_count = '0;
@@ -216,14 +216,16 @@ module qld_out_props
   // Properties
   // ---------------------------------------------------------------------------
   `QLD_PROVE(p_record_order, !status_beat || record.seq == beat_record_count)
-  `QLD_PROVE(p_record_tag, !status_beat || (record.job == m_axis_tuser_o.job
-             && record.queue == m_axis_tuser_o.queue))
+  `QLD_PROVE(
+      p_record_tag,
+      !status_beat || (record.job == m_axis_tuser_o.job && record.queue == m_axis_tuser_o.queue))
   `QLD_PROVE(p_record_once, !status_beat || (match != '0 && (match & (match - 1'b1)) == '0))
   `QLD_PROVE(p_data_owner, !data_beat || owner != '0)
   `QLD_PROVE(p_read_owner, !hd_rd_valid_o || read_live)
 
   for (genvar c = 0; c < NUM_CTX; c++) begin : g_record
-    `QLD_PROVE(p_record_fields, !(status_beat && match[c])
+    `QLD_PROVE(p_record_fields,
+               !(status_beat && match[c])
                || (record.result == ctx_info_i[c].result && record.reason == ctx_info_i[c].reason
                    && record.iterations == ctx_info_i[c].pass
                    && record.flips == ctx_info_i[c].flips
@@ -240,10 +242,9 @@ module qld_out_props
   localparam int unsigned USER_LSB = 1;
   localparam int unsigned DATA_LSB = USER_LSB + $bits(out_user_t);
 
-  function automatic logic pending_owner(input ctx_info_t [NUM_CTX-1:0] info,
-                                         input logic [NUM_CTX-1:0] open,
-                                         input logic [JOB_W-1:0] job,
-                                         input logic [QUEUE_W-1:0] queue);
+  function automatic logic pending_owner(
+      input ctx_info_t [NUM_CTX-1:0] info, input logic [NUM_CTX-1:0] open,
+      input logic [JOB_W-1:0] job, input logic [QUEUE_W-1:0] queue);
     logic found;
     found = 1'b0;
     for (int c = 0; c < NUM_CTX; c++) begin
@@ -256,16 +257,16 @@ module qld_out_props
 
   // Only the record fields of the current context are compared
   /* verilator lint_off UNUSEDSIGNAL */
-  ctx_info_t          cur_info;
+  ctx_info_t             cur_info;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic               cur_valid;
-  logic [SEQ_W-1:0]   cur_next_seq;
-  logic [SEQ_W-1:0]   info_next_seq;
-  logic      [1:0]    skid_live;
-  out_user_t [1:0]    skid_user;
-  status_t   [1:0]    skid_record;
-  logic      [2:0]    status_flight;
-  logic               issue_status_beat;
+  logic                  cur_valid;
+  logic      [SEQ_W-1:0] cur_next_seq;
+  logic      [SEQ_W-1:0] info_next_seq;
+  logic      [      1:0] skid_live;
+  out_user_t [      1:0] skid_user;
+  status_t   [      1:0] skid_record;
+  logic      [      2:0] status_flight;
+  logic                  issue_status_beat;
 
   always_comb begin
     cur_info = '0;
@@ -300,18 +301,18 @@ module qld_out_props
 
   for (genvar i = 0; i < 2; i++) begin : g_skid
     logic offset;
-    assign offset         = 1'(i) ^ skid_rd_q;
-    assign skid_live[i]   = ({1'b0, offset} < skid_count_q);
-    assign skid_user[i]   = out_user_t'(skid_q[i][DATA_LSB-1:USER_LSB]);
-    assign skid_record[i] = status_t'(skid_q[i][DATA_LSB+:$bits(status_t)]);
+    assign offset           = 1'(i) ^ skid_rd_q;
+    assign skid_live[i]     = ({1'b0, offset} < skid_count_q);
+    assign skid_user[i]     = out_user_t'(skid_q[i][DATA_LSB-1:USER_LSB]);
+    assign skid_record[i]   = status_t'(skid_q[i][DATA_LSB+:$bits(status_t)]);
     assign status_flight[i] = skid_live[i] && skid_user[i].status;
-    `QLD_PROVE(p_skid_status, !status_flight[i] || (skid_record[i] == cur_status_q
+    `QLD_PROVE(p_skid_status,
+               !status_flight[i] || (skid_record[i] == cur_status_q
                && skid_user[i].job == cur_job_q && skid_user[i].queue == cur_queue_q))
-    `QLD_PROVE(p_skid_status_last, !status_flight[i] || (!iss_valid_q
-               && (skid_count_q == 2'd1 || offset)))
-    `QLD_PROVE(p_skid_data, !skid_live[i] || skid_user[i].status
-               || pending_owner(ctx_info_i, done & ~sent_q, skid_user[i].job,
-                                                  skid_user[i].queue))
+    `QLD_PROVE(p_skid_status_last,
+               !status_flight[i] || (!iss_valid_q && (skid_count_q == 2'd1 || offset)))
+    `QLD_PROVE(p_skid_data, !skid_live[i] || skid_user[i].status || pending_owner(
+               ctx_info_i, done & ~sent_q, skid_user[i].job, skid_user[i].queue))
   end
 
   assign issue_status_beat = iss_valid_q && iss_status_q;
@@ -319,30 +320,22 @@ module qld_out_props
 
   `QLD_PROVE(p_skid_pointers, skid_wr_q == (skid_rd_q ^ skid_count_q[0]))
   `QLD_PROVE(p_skid_room, 32'(skid_count_q) + 32'(iss_valid_q) <= 2)
-  `QLD_PROVE(p_wait_status, (state_q == OUT_WAIT)
-             == (issue_status_beat || status_flight != '0))
+  `QLD_PROVE(p_wait_status, (state_q == OUT_WAIT) == (issue_status_beat || status_flight != '0))
   `QLD_PROVE(p_status_single, 32'(issue_status_beat) + 32'($countones(status_flight)) <= 1)
   `QLD_PROVE(p_out_status_last, !status_flight[2] || (skid_count_q == '0 && !iss_valid_q))
-  `QLD_PROVE(p_out_status, !status_flight[2] || (record == cur_status_q
-             && m_axis_tuser_o.job == cur_job_q && m_axis_tuser_o.queue == cur_queue_q))
-  `QLD_PROVE(p_out_data, !m_axis_tvalid_o || m_axis_tuser_o.status
-             || pending_owner(ctx_info_i, done & ~sent_q, m_axis_tuser_o.job,
-                                                     m_axis_tuser_o.queue))
-  `QLD_PROVE(p_issue_data, !iss_valid_q || iss_status_q
-             || pending_owner(ctx_info_i, done & ~sent_q, cur_job_q, cur_queue_q))
+  `QLD_PROVE(
+      p_out_status,
+      !status_flight[2] || (record == cur_status_q && m_axis_tuser_o.job == cur_job_q && m_axis_tuser_o.queue == cur_queue_q))
+  `QLD_PROVE(p_out_data, !m_axis_tvalid_o || m_axis_tuser_o.status || pending_owner(
+             ctx_info_i, done & ~sent_q, m_axis_tuser_o.job, m_axis_tuser_o.queue))
+  `QLD_PROVE(p_issue_data, !iss_valid_q || iss_status_q || pending_owner(
+             ctx_info_i, done & ~sent_q, cur_job_q, cur_queue_q))
   `QLD_PROVE(p_state_range, state_q <= OUT_WAIT)
   `QLD_PROVE(p_current, state_q == OUT_IDLE || cur_valid)
-  `QLD_PROVE(p_current_fields, state_q == OUT_IDLE || state_q == OUT_LOAD
-             || (cur_job_q == cur_info.job && cur_queue_q == cur_info.queue
-                 && cur_status_q.job == cur_info.job && cur_status_q.queue == cur_info.queue
-                 && cur_status_q.seq == cur_info.seq && cur_status_q.result == cur_info.result
-                 && cur_status_q.reason == cur_info.reason
-                 && cur_status_q.iterations == cur_info.pass
-                 && cur_status_q.flips == cur_info.flips
-                 && cur_status_q.syn_weight == cur_info.syn_weight
-                 && cur_status_q.seq == cur_next_seq && cur_tag_q == cur_info.tag))
-  `QLD_PROVE(p_current_order, state_q == OUT_IDLE
-             || cur_info.seq == info_next_seq)
+  `QLD_PROVE(
+      p_current_fields,
+      state_q == OUT_IDLE || state_q == OUT_LOAD || (cur_job_q == cur_info.job && cur_queue_q == cur_info.queue && cur_status_q.job == cur_info.job && cur_status_q.queue == cur_info.queue && cur_status_q.seq == cur_info.seq && cur_status_q.result == cur_info.result && cur_status_q.reason == cur_info.reason && cur_status_q.iterations == cur_info.pass && cur_status_q.flips == cur_info.flips && cur_status_q.syn_weight == cur_info.syn_weight && cur_status_q.seq == cur_next_seq && cur_tag_q == cur_info.tag))
+  `QLD_PROVE(p_current_order, state_q == OUT_IDLE || cur_info.seq == info_next_seq)
   `QLD_PROVE(p_sent_released, sent_q == released_q)
   `QLD_PROVE(p_release_pending, !release_valid_o || release_live)
 
@@ -359,8 +352,8 @@ module qld_out_props
     end
 
     `QLD_PROVE(p_freed_sent, !freed_by_release_q[c] || sent_q[c])
-    `QLD_PROVE(p_eligible_order, !(eligible_q[c] && done[c] && !released_q[c])
-               || ctx_info_i[c].seq == own_next_seq)
+    `QLD_PROVE(p_eligible_order,
+               !(eligible_q[c] && done[c] && !released_q[c]) || ctx_info_i[c].seq == own_next_seq)
   end
 
   for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_order

@@ -12,10 +12,10 @@ module qld_queues_props
     input logic clk_i,
     input logic rst_ni,
 
-    input logic                  desc_valid_i,
-    input logic                  desc_ready_o,
-    input desc_t                 desc_i,
-    input logic [NUM_QUEUES-1:0] desc_full_o,
+    input logic                   desc_valid_i,
+    input logic                   desc_ready_o,
+    input desc_t                  desc_i,
+    input logic  [NUM_QUEUES-1:0] desc_full_o,
 
     input logic [NUM_QUEUES-1:0] queue_enable_i,
     input logic [CODE_SLOTS-1:0] code_enable_i,
@@ -32,15 +32,15 @@ module qld_queues_props
     input logic [QUEUE_W-1:0] abort_queue_i,
 
     // Queue storage, for the inductive step
-    input desc_t [NUM_QUEUES-1:0][QUEUE_DEPTH-1:0]                          entry_desc_q,
-    input logic  [NUM_QUEUES-1:0][QUEUE_DEPTH-1:0][                 SEQ_W-1:0] entry_seq_q,
-    input logic  [NUM_QUEUES-1:0][QUEUE_DEPTH-1:0]                          entry_valid_q,
-    input logic  [NUM_QUEUES-1:0][QUEUE_DEPTH-1:0]                          entry_bad_q,
-    input logic  [NUM_QUEUES-1:0][QUEUE_DEPTH-1:0]                          entry_abort_q,
-    input logic  [NUM_QUEUES-1:0][$clog2(QUEUE_DEPTH)-1:0]                  wr_ptr_q,
-    input logic  [NUM_QUEUES-1:0][$clog2(QUEUE_DEPTH)-1:0]                  rd_ptr_q,
-    input logic  [NUM_QUEUES-1:0][  $clog2(QUEUE_DEPTH):0]                  level_q,
-    input logic  [NUM_QUEUES-1:0][                 SEQ_W-1:0]               next_seq_q
+    input desc_t [NUM_QUEUES-1:0][        QUEUE_DEPTH-1:0]            entry_desc_q,
+    input logic  [NUM_QUEUES-1:0][        QUEUE_DEPTH-1:0][SEQ_W-1:0] entry_seq_q,
+    input logic  [NUM_QUEUES-1:0][        QUEUE_DEPTH-1:0]            entry_valid_q,
+    input logic  [NUM_QUEUES-1:0][        QUEUE_DEPTH-1:0]            entry_bad_q,
+    input logic  [NUM_QUEUES-1:0][        QUEUE_DEPTH-1:0]            entry_abort_q,
+    input logic  [NUM_QUEUES-1:0][$clog2(QUEUE_DEPTH)-1:0]            wr_ptr_q,
+    input logic  [NUM_QUEUES-1:0][$clog2(QUEUE_DEPTH)-1:0]            rd_ptr_q,
+    input logic  [NUM_QUEUES-1:0][  $clog2(QUEUE_DEPTH):0]            level_q,
+    input logic  [NUM_QUEUES-1:0][              SEQ_W-1:0]            next_seq_q
 );
 
   localparam int unsigned PTR_W = $clog2(QUEUE_DEPTH);
@@ -60,17 +60,17 @@ module qld_queues_props
   // ---------------------------------------------------------------------------
   // Reference counts
   // ---------------------------------------------------------------------------
-  logic                                 accept;
-  logic                                 in_range;
-  logic                                 bad;
-  logic [NUM_QUEUES-1:0]                push;
-  logic [NUM_QUEUES-1:0][  LEVEL_W-1:0] count_q;
-  logic [NUM_QUEUES-1:0][    SEQ_W-1:0] seq_q;
-  logic                                 target_full;
-  logic                                 target_enabled;
-  logic                                 target_pop;
-  logic [   LEVEL_W-1:0]                target_count;
-  logic [     SEQ_W-1:0]                target_seq;
+  logic                               accept;
+  logic                               in_range;
+  logic                               bad;
+  logic [NUM_QUEUES-1:0]              push;
+  logic [NUM_QUEUES-1:0][LEVEL_W-1:0] count_q;
+  logic [NUM_QUEUES-1:0][  SEQ_W-1:0] seq_q;
+  logic                               target_full;
+  logic                               target_enabled;
+  logic                               target_pop;
+  logic [   LEVEL_W-1:0]              target_count;
+  logic [     SEQ_W-1:0]              target_seq;
 
   assign accept   = desc_valid_i && desc_ready_o;
   assign in_range = {1'b0, desc_i.queue} < QUEUE_LIMIT;
@@ -120,20 +120,20 @@ module qld_queues_props
   assign watch_pick = 1'b1;
 `endif
 
-  logic               watching_q;
-  logic [QUEUE_W-1:0] w_queue_q;
-  desc_t              w_desc_q;
-  logic [  SEQ_W-1:0] w_seq_q;
-  logic [LEVEL_W-1:0] w_ahead_q;
-  logic               w_bad_q;
-  logic               w_abort_q;
-  logic               w_pop;
-  reason_e            w_reason;
-  logic [LEVEL_W-1:0] w_count;
-  logic               w_head_valid;
-  desc_t              w_head_desc;
-  logic [  SEQ_W-1:0] w_head_seq;
-  reason_e            w_head_reason;
+  logic                  watching_q;
+  logic    [QUEUE_W-1:0] w_queue_q;
+  desc_t                 w_desc_q;
+  logic    [  SEQ_W-1:0] w_seq_q;
+  logic    [LEVEL_W-1:0] w_ahead_q;
+  logic                  w_bad_q;
+  logic                  w_abort_q;
+  logic                  w_pop;
+  reason_e               w_reason;
+  logic    [LEVEL_W-1:0] w_count;
+  logic                  w_head_valid;
+  desc_t                 w_head_desc;
+  logic    [  SEQ_W-1:0] w_head_seq;
+  reason_e               w_head_reason;
 
   always_comb begin
     w_pop         = 1'b0;
@@ -208,18 +208,19 @@ module qld_queues_props
   `QLD_PROVE(p_bad_flag, desc_bad_o == (accept && in_range && bad))
   `QLD_PROVE(p_drop_flag, desc_dropped_o == (accept && !in_range))
   `QLD_PROVE(p_watch_held, !watching_q || w_ahead_q < w_count)
-  `QLD_PROVE(p_watch_head, !watching_q || w_ahead_q != '0 || (w_head_valid
-             && w_head_desc == w_desc_q && w_head_seq == w_seq_q && w_head_reason == w_reason))
+  `QLD_PROVE(
+      p_watch_head,
+      !watching_q || w_ahead_q != '0 || (w_head_valid && w_head_desc == w_desc_q && w_head_seq == w_seq_q && w_head_reason == w_reason))
 
   // ---------------------------------------------------------------------------
   // Storage invariants
   // ---------------------------------------------------------------------------
   // These carry the induction and tie the reference counts to the pointers
-  logic [PTR_W-1:0] w_slot;
-  desc_t            w_entry_desc;
-  logic [SEQ_W-1:0] w_entry_seq;
-  logic             w_entry_bad;
-  logic             w_entry_abort;
+  logic  [PTR_W-1:0] w_slot;
+  desc_t             w_entry_desc;
+  logic  [SEQ_W-1:0] w_entry_seq;
+  logic              w_entry_bad;
+  logic              w_entry_abort;
 
   always_comb begin
     w_slot        = '0;
@@ -256,8 +257,9 @@ module qld_queues_props
   end
 
   `QLD_PROVE(p_watch_queue, !watching_q || {1'b0, w_queue_q} < QUEUE_LIMIT)
-  `QLD_PROVE(p_watch_entry, !watching_q || (w_entry_desc == w_desc_q && w_entry_seq == w_seq_q
-             && w_entry_bad == w_bad_q && w_entry_abort == w_abort_q))
+  `QLD_PROVE(
+      p_watch_entry,
+      !watching_q || (w_entry_desc == w_desc_q && w_entry_seq == w_seq_q && w_entry_bad == w_bad_q && w_entry_abort == w_abort_q))
 
   // ---------------------------------------------------------------------------
   // Reachability

@@ -45,22 +45,22 @@ module qld_sched_props
     input logic [  CTX_W-1:0] release_ctx_i,
 
     // Picks and bank state
-    input logic                fire,
-    input pass_cmd_t           fire_cmd,
-    input logic  [  CTX_W-1:0] pick_ctx,
-    input logic  [NUM_CTX-1:0] abandon_hit,
-    input logic  [NUM_CTX-1:0] load_hit,
-    input logic                take_pend_q,
-    input tag_t                take_tag_q,
-    input logic                drain_q,
-    input tag_t                drain_tag_q,
-    input logic                rest_q,
-    input tag_t                rest_tag_q,
-    input logic                hold_q,
-    input tag_t                hold_tag_q,
-    input logic                cancel_drain_q,
-    input logic                cancel_restore_q,
-    input logic                s_cancel_restore_o
+    input logic                    fire,
+    input pass_cmd_t               fire_cmd,
+    input logic      [  CTX_W-1:0] pick_ctx,
+    input logic      [NUM_CTX-1:0] abandon_hit,
+    input logic      [NUM_CTX-1:0] load_hit,
+    input logic                    take_pend_q,
+    input tag_t                    take_tag_q,
+    input logic                    drain_q,
+    input tag_t                    drain_tag_q,
+    input logic                    rest_q,
+    input tag_t                    rest_tag_q,
+    input logic                    hold_q,
+    input tag_t                    hold_tag_q,
+    input logic                    cancel_drain_q,
+    input logic                    cancel_restore_q,
+    input logic                    s_cancel_restore_o
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -223,8 +223,8 @@ module qld_sched_props
   `QLD_PROVE(p_drain_live, !drain_q || names_job(ctx_info_o, drain_tag_q))
   `QLD_PROVE(p_restore_live, !rest_q || names_job(ctx_info_o, rest_tag_q))
   `QLD_PROVE(p_hold_live, !hold_q || names_job(ctx_info_o, hold_tag_q))
-  `QLD_PROVE(p_from_s_held, !(fire && fire_cmd.f_src == FSRC_S)
-             || (hold_q && hold_tag_q == fire_cmd.tag))
+  `QLD_PROVE(p_from_s_held,
+             !(fire && fire_cmd.f_src == FSRC_S) || (hold_q && hold_tag_q == fire_cmd.tag))
   `QLD_PROVE(p_take_s_idle, !(fire && fire_cmd.s_take_b) || (!drain_q && !take_pend_q))
   `QLD_PROVE(p_take_stops_restore, !take_over_restore_q || s_cancel_restore_o)
 

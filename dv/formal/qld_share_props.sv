@@ -17,30 +17,30 @@ module qld_share_props
     input logic clk_i,
     input logic rst_ni,
 
-    input queue_cfg_t [NUM_QUEUES-1:0]                 queue_cfg_i,
-    input sched_cfg_t                                  sched_cfg_i,
-    input code_cfg_t  [CODE_SLOTS-1:0]                 code_cfg_i,
-    input ctx_info_t  [   NUM_CTX-1:0]                 ctx_info_i,
-    input slot_meta_t                                  slot_i,
-    input logic       [ TOKEN_W+1:0]                   tokens_o,
-    input perf_t                                       perf_o,
+    input queue_cfg_t [NUM_QUEUES-1:0]                queue_cfg_i,
+    input sched_cfg_t                                 sched_cfg_i,
+    input code_cfg_t  [CODE_SLOTS-1:0]                code_cfg_i,
+    input ctx_info_t  [   NUM_CTX-1:0]                ctx_info_i,
+    input slot_meta_t                                 slot_i,
+    input logic       [   TOKEN_W+1:0]                tokens_o,
+    input perf_t                                      perf_o,
     input logic       [NUM_QUEUES-1:0][   PERF_W-1:0] charged_o,
     input logic       [NUM_QUEUES-1:0][DEFICIT_W-1:0] deficit_o,
 
     // Live totals
-    input logic [    PERF_W-1:0]                 granted,
-    input logic [    PERF_W-1:0]                 forfeited,
-    input logic [NUM_QUEUES-1:0][   PERF_W-1:0] charged_q,
-    input logic [NUM_QUEUES-1:0][DEFICIT_W-1:0] deficit_q,
-    input logic                                  ev_issue_q,
-    input logic [   QUEUE_W-1:0]                 ev_queue_q,
-    input logic signed [LEVEL_W-1:0]             level_q,
-    input logic                                  ev_latency_q,
-    input logic                                  ev_keep_q,
-    input logic [    DEBT_W-1:0]                 ev_debt_q,
-    input logic [NUM_QUEUES-1:0][ CREDIT_W-1:0]  gain_q,
-    input logic [NUM_QUEUES-1:0][DEFICIT_W-1:0]  forfeit_amount,
-    input logic [NUM_QUEUES-1:0]                 charge
+    input logic        [    PERF_W-1:0]                granted,
+    input logic        [    PERF_W-1:0]                forfeited,
+    input logic        [NUM_QUEUES-1:0][   PERF_W-1:0] charged_q,
+    input logic        [NUM_QUEUES-1:0][DEFICIT_W-1:0] deficit_q,
+    input logic                                        ev_issue_q,
+    input logic        [   QUEUE_W-1:0]                ev_queue_q,
+    input logic signed [   LEVEL_W-1:0]                level_q,
+    input logic                                        ev_latency_q,
+    input logic                                        ev_keep_q,
+    input logic        [    DEBT_W-1:0]                ev_debt_q,
+    input logic        [NUM_QUEUES-1:0][ CREDIT_W-1:0] gain_q,
+    input logic        [NUM_QUEUES-1:0][DEFICIT_W-1:0] forfeit_amount,
+    input logic        [NUM_QUEUES-1:0]                charge
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -130,8 +130,8 @@ module qld_share_props
   logic [NUM_QUEUES-1:0][   PERF_W-1:0] granted_to_q;
   logic [NUM_QUEUES-1:0][   PERF_W-1:0] forfeited_by_q;
   logic [NUM_QUEUES-1:0][DEFICIT_W-1:0] owed_q;
-  logic [    PERF_W-1:0]             granted_exact;
-  logic [    PERF_W-1:0]             forfeited_exact;
+  logic [    PERF_W-1:0]                granted_exact;
+  logic [    PERF_W-1:0]                forfeited_exact;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -140,10 +140,9 @@ module qld_share_props
       owed_q         <= '0;
     end else begin
       for (int q = 0; q < NUM_QUEUES; q++) begin
-        granted_to_q[q]   <= granted_to_q[q] + PERF_W'(gain_q[q]);
+        granted_to_q[q] <= granted_to_q[q] + PERF_W'(gain_q[q]);
         forfeited_by_q[q] <= forfeited_by_q[q] + forfeit_amount[q];
-        owed_q[q]         <= owed_q[q] - forfeit_amount[q] + DEFICIT_W'(gain_q[q])
-                             - DEFICIT_W'(charge[q]);
+        owed_q[q] <= owed_q[q] - forfeit_amount[q] + DEFICIT_W'(gain_q[q]) - DEFICIT_W'(charge[q]);
       end
     end
   end
@@ -171,8 +170,8 @@ module qld_share_props
 
   // Totals wrap at 2^32 together, so the identity holds modulo 2^32
   `QLD_PROVE(p_credit_conserved, granted == charged_sum + forfeited + deficit_sum)
-  `QLD_PROVE(p_snapshot_conserved, perf_o.granted == charged_snap_sum + perf_o.forfeit
-             + deficit_snap_sum)
+  `QLD_PROVE(p_snapshot_conserved,
+             perf_o.granted == charged_snap_sum + perf_o.forfeit + deficit_snap_sum)
   `QLD_PROVE(p_every_slot_charged, charged_sum == issued_q - PERF_W'(ev_issue_q))
   `QLD_PROVE(p_charge_queue, {1'b0, ev_queue_q} < QUEUE_LIMIT)
   // The bucket stays at or below its depth and above the largest debt. A
@@ -201,28 +200,28 @@ bind qld_share qld_share_props #(
     .NUM_CTX   (NUM_CTX),
     .NUM_QUEUES(NUM_QUEUES)
 ) u_share_props (
-    .clk_i          (clk_i),
-    .rst_ni         (rst_ni),
-    .queue_cfg_i    (queue_cfg_i),
-    .sched_cfg_i    (sched_cfg_i),
-    .code_cfg_i     (code_cfg_i),
-    .ctx_info_i     (ctx_info_i),
-    .slot_i         (slot_i),
-    .tokens_o       (tokens_o),
-    .perf_o         (perf_o),
-    .charged_o      (charged_o),
-    .deficit_o      (deficit_o),
-    .granted        (granted),
-    .forfeited      (forfeited),
-    .charged_q      (charged_q),
-    .deficit_q      (deficit_q),
-    .ev_issue_q     (ev_issue_q),
-    .ev_queue_q     (ev_queue_q),
-    .level_q        (level_q),
-    .ev_latency_q   (ev_latency_q),
-    .ev_keep_q      (ev_keep_q),
-    .ev_debt_q      (ev_debt_q),
-    .gain_q         (gain_q),
-    .forfeit_amount (forfeit_amount),
-    .charge         (charge)
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .queue_cfg_i   (queue_cfg_i),
+    .sched_cfg_i   (sched_cfg_i),
+    .code_cfg_i    (code_cfg_i),
+    .ctx_info_i    (ctx_info_i),
+    .slot_i        (slot_i),
+    .tokens_o      (tokens_o),
+    .perf_o        (perf_o),
+    .charged_o     (charged_o),
+    .deficit_o     (deficit_o),
+    .granted       (granted),
+    .forfeited     (forfeited),
+    .charged_q     (charged_q),
+    .deficit_q     (deficit_q),
+    .ev_issue_q    (ev_issue_q),
+    .ev_queue_q    (ev_queue_q),
+    .level_q       (level_q),
+    .ev_latency_q  (ev_latency_q),
+    .ev_keep_q     (ev_keep_q),
+    .ev_debt_q     (ev_debt_q),
+    .gain_q        (gain_q),
+    .forfeit_amount(forfeit_amount),
+    .charge        (charge)
 );
