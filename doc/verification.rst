@@ -414,8 +414,8 @@ builds.
    qld_sched   One pass result per started pass, issued slots only for passes in flight, a
                pass start only when qld_seq is ready, bank moves reported only when asked for,
                a restore never ending before the drain it overlaps, abandons only of chased
-               passes, load ends only of running loads, aborts of built queues, and starts and
-               releases only of DONE jobs, one release each
+               passes, load ends only of running loads, aborts of built queues, and releases
+               only of DONE jobs, one release each
    ==========  ===============================================================================
 
 The proofs cut logic that no property depends on, which only widens what is

@@ -74,7 +74,6 @@ module qld_sched_props
   logic [NUM_CTX-1:0] running_q;
   tag_t [NUM_CTX-1:0] running_tag_q;
   logic [NUM_CTX-1:0] released_q;
-  logic [NUM_CTX-1:0] done_q;
   logic [NUM_CTX-1:0] done;
   logic [NUM_CTX-1:0] free;
 
@@ -88,9 +87,7 @@ module qld_sched_props
       running_q     <= '0;
       running_tag_q <= '0;
       released_q    <= '0;
-      done_q        <= '0;
     end else begin
-      done_q <= done;
       for (int c = 0; c < NUM_CTX; c++) begin
         if (pass_result_valid_i && pass_result_i.tag.ctx == CTX_W'(c)) begin
           running_q[c] <= 1'b0;
@@ -116,8 +113,8 @@ module qld_sched_props
   // reports only the bank moves it was asked for and takes as long for a
   // restore as for a drain, so a restore, which starts after the drain it
   // overlaps, never ends first. The loader ends only loads
-  // that run, and qld_out starts and releases only finished jobs, once each.
-  // The started flag of qld_out falls a cycle after its context leaves DONE.
+  // that run, and qld_out releases only finished jobs, once each. The started
+  // flags are read only for DONE contexts and stay free.
   logic result_known;
   logic slot_known;
   logic release_known;
@@ -150,7 +147,6 @@ module qld_sched_props
   `QLD_REQUIRE(m_load_running, !load_end_valid_i || load_hit != '0)
   `QLD_REQUIRE(m_abort_range, !abort_valid_i || {1'b0, abort_queue_i} < QUEUE_LIMIT)
   `QLD_REQUIRE(m_release_done, !release_valid_i || release_known)
-  `QLD_REQUIRE(m_started_done, (out_started_i & ~(done | done_q)) == '0)
 
   // A take may meet a running restore only if the restore is cancelled in
   // that cycle, which qld_cnu sees a cycle later
