@@ -349,11 +349,11 @@ harness, unit-intake (qld_queues), unit-llrmap (qld_ctxmem) and unit-sched
 The inputs of a unit are constrained by assumptions taken from the interface
 specification and from the port contracts of its neighbours. In simulation
 the assumptions are checked like assertions, so the tests also show that the
-neighbours keep each contract. A proof starts in reset, and reset may be asserted
-again in any later cycle. Where a property needs state that the ports do not
-show, such as the place of one watched descriptor, the property module keeps
-that state itself, and invariants over the unit's own registers carry the
-induction.
+neighbours keep each contract. A proof starts in reset, and reset may be
+asserted again in any later cycle. Where a property needs state that the ports
+do not show, such as the place of one watched descriptor, the property module
+keeps that state itself, and invariants over the unit's own registers carry
+the induction.
 
 Table 8 lists the properties of each unit.
 
