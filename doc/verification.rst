@@ -483,10 +483,10 @@ so they vary by a factor of about two.
    qld_share         NUM_CTX = 3, NUM_QUEUES = 4          k-induction, 2      73 s      6 of 6      yes
    qld_share totals  NUM_CTX = 3, NUM_QUEUES = 4,         bounded, 7          78 s      (as above)  yes
                      weights 1 to 4, QUANTUM 64
-   qld_sched         NUM_CTX = 3, NUM_QUEUES = 4          bounded, 24         1,003 s   6 of 6      no
+   qld_sched         NUM_CTX = 3, NUM_QUEUES = 4          bounded, 24         600 s     6 of 6      no
    ================  ===================================  ==================  ========  ==========  =======
 
-The cover tasks take 8 s to 123 s and the broken copies 6 s to 192 s.
+The cover tasks take 8 s to 89 s and the broken copies 6 s to 192 s.
 
 6.3 Limits
 ----------
