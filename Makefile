@@ -26,6 +26,7 @@ include dv/tb/tb.mk
 include syn/synth.mk
 include $(sort $(wildcard dv/unit/*/unit.mk))
 include dv/mutants/mutants.mk
+include dv/cover/cover.mk
 
 clean:
 	rm -rf $(OBJ) build model/qld_ref

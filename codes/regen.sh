@@ -31,3 +31,9 @@ python3 codes/gen_code.py --name r95          --z 256 --rows 8  --cols 160 --see
 python3 codes/gen_code.py --name r95_z64      --z 64  --rows 8  --cols 160 --seed 95   $R95
 python3 codes/gen_code.py --name t_limits     --z 256 --rows 20 --cols 160 --seed 704  $LIMITS
 python3 codes/gen_code.py --name t_limits_z64 --z 64  --rows 20 --cols 160 --seed 704  $LIMITS
+
+HOLD2="--deal rows --profile 12:2,4:14 --edge-shifts 2"
+HOLD3="--deal rows --profile 14:2,4:14 --edge-shifts 2"
+
+python3 codes/gen_code.py --name t_hold2_z64  --z 64  --rows 16 --cols 32  --seed 1202 $HOLD2
+python3 codes/gen_code.py --name t_hold3_z64  --z 64  --rows 16 --cols 32  --seed 1403 $HOLD3

@@ -31,5 +31,9 @@ int main(int argc, char** argv) {
   context->commandArgs(argc, argv);
 
   tb::Bench bench(options, context.get());
-  return bench.run();
+  const int status = bench.run();
+#if VM_COVERAGE
+  context->coveragep()->write();
+#endif
+  return status;
 }

@@ -472,7 +472,7 @@ TARGET_TESTS += target-util target-share target-latency
 define top_rule
 .PHONY: top-$(1)
 top-$(1): $$(TOP_BIN_$(1))
-	$$(TOP_BIN_$(1)) $$(TOP_ARGS_$(1)) +verilator+rand+reset+2
+	$$(TOP_BIN_$(1)) $$(TOP_ARGS_$(1)) +verilator+rand+reset+2 $$(call cover_file,top-$(1))
 endef
 
 $(foreach name,$(TOP_NAMES) $(TOP_PENDING),$(eval $(call top_rule,$(name))))

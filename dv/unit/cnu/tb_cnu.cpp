@@ -32,6 +32,9 @@ int main(int argc, char** argv) {
     context->time(top->nextTimeSlot());
   }
   top->final();
+#if VM_COVERAGE
+  context->coveragep()->write();
+#endif
 
   // The totals come last, after the simulator's own messages
   if (!g_reported) {

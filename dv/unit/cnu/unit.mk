@@ -16,9 +16,9 @@ CNU_WAIVERS ?= -Wno-UNUSEDPARAM -Wno-SYMRSVDWORD
 
 $(CNU_DIR)/Vtb_cnu: $(CNU_SRC) $(CNU_MAIN) dv/unit/cnu/unit.mk
 	@mkdir -p $(CNU_DIR)
-	$(VERILATOR) --cc --exe --build --timing --timescale 1ns/1ps --assert -Wall $(CNU_WAIVERS) \
+	$(VERILATOR) $(COVER_VFLAGS) --cc --exe --build --timing --timescale 1ns/1ps --assert -Wall $(CNU_WAIVERS) \
 	  --x-assign unique --x-initial unique --unroll-count 4 -Irtl --top-module tb_cnu --Mdir $(CNU_DIR) \
 	  -o Vtb_cnu -j $(JOBS) $(CNU_SRC) $(abspath $(CNU_MAIN))
 
 unit-cnu: $(CNU_DIR)/Vtb_cnu
-	$(CNU_DIR)/Vtb_cnu +verilator+rand+reset+2
+	$(CNU_DIR)/Vtb_cnu +verilator+rand+reset+2 $(call cover_file,unit-cnu)

@@ -16,13 +16,13 @@ INTAKE_WAIVERS := -Wno-UNUSEDPARAM -Wno-SYMRSVDWORD
 
 $(INTAKE_DIR)/Vtb_intake: $(INTAKE_SRC) rtl/qld_assert.svh rtl/qld_lint.vlt dv/unit/intake/unit.mk
 	@mkdir -p $(INTAKE_DIR)
-	$(VERILATOR) --binary --timing --timescale 1ns/1ps --assert -Wall $(INTAKE_WAIVERS) \
+	$(VERILATOR) $(COVER_VFLAGS) --binary --timing --timescale 1ns/1ps --assert -Wall $(INTAKE_WAIVERS) \
 	  --x-assign unique --x-initial unique -Irtl --top-module tb_intake --Mdir $(INTAKE_DIR) \
 	  -o Vtb_intake -j $(JOBS) rtl/qld_lint.vlt $(INTAKE_SRC)
 
 # The summary line is printed last, after any simulator messages
 unit-intake: $(INTAKE_DIR)/Vtb_intake
-	@$(INTAKE_DIR)/Vtb_intake +verilator+rand+reset+2 +verilator+quiet > $(INTAKE_DIR)/run.log 2>&1; \
+	@$(INTAKE_DIR)/Vtb_intake +verilator+rand+reset+2 +verilator+quiet $(call cover_file,unit-intake) > $(INTAKE_DIR)/run.log 2>&1; \
 	  status=$$?; grep -v '^intake: [0-9]' $(INTAKE_DIR)/run.log; \
 	  grep '^intake: [0-9]' $(INTAKE_DIR)/run.log || echo 'intake: 0 passed, 1 failed'; \
 	  exit $$status

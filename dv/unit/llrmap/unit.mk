@@ -16,13 +16,13 @@ LLRMAP_WAIVERS := -Wno-UNUSEDPARAM -Wno-SYMRSVDWORD
 
 $(LLRMAP_DIR)/Vtb_llrmap: $(LLRMAP_SRC) rtl/qld_assert.svh rtl/qld_lint.vlt dv/unit/llrmap/unit.mk
 	@mkdir -p $(LLRMAP_DIR)
-	$(VERILATOR) --binary --timing --timescale 1ns/1ps --assert -Wall $(LLRMAP_WAIVERS) \
+	$(VERILATOR) $(COVER_VFLAGS) --binary --timing --timescale 1ns/1ps --assert -Wall $(LLRMAP_WAIVERS) \
 	  --x-assign unique --x-initial unique -Irtl --top-module tb_llrmap --Mdir $(LLRMAP_DIR) \
 	  -o Vtb_llrmap -j $(JOBS) rtl/qld_lint.vlt $(LLRMAP_SRC)
 
 # The summary line is printed last, after any simulator messages
 unit-llrmap: $(LLRMAP_DIR)/Vtb_llrmap
-	@$(LLRMAP_DIR)/Vtb_llrmap +verilator+rand+reset+2 +verilator+quiet > $(LLRMAP_DIR)/run.log 2>&1; \
+	@$(LLRMAP_DIR)/Vtb_llrmap +verilator+rand+reset+2 +verilator+quiet $(call cover_file,unit-llrmap) > $(LLRMAP_DIR)/run.log 2>&1; \
 	  status=$$?; grep -v '^llrmap: [0-9]' $(LLRMAP_DIR)/run.log; \
 	  grep '^llrmap: [0-9]' $(LLRMAP_DIR)/run.log || echo 'llrmap: 0 passed, 1 failed'; \
 	  exit $$status

@@ -19,13 +19,13 @@ SCHED_WAIVERS := -Wno-UNUSEDPARAM -Wno-SYMRSVDWORD
 $(SCHED_DIR)/Vtb_sched: $(SCHED_SRC) rtl/qld_assert.svh rtl/qld_lint.vlt dv/unit/sched/sched.vlt \
                         dv/unit/sched/unit.mk
 	@mkdir -p $(SCHED_DIR)
-	$(VERILATOR) --binary --timing --timescale 1ns/1ps --assert -Wall $(SCHED_WAIVERS) \
+	$(VERILATOR) $(COVER_VFLAGS) --binary --timing --timescale 1ns/1ps --assert -Wall $(SCHED_WAIVERS) \
 	  --x-assign unique --x-initial unique -Irtl --top-module tb_sched --Mdir $(SCHED_DIR) \
 	  -o Vtb_sched -j $(JOBS) rtl/qld_lint.vlt dv/unit/sched/sched.vlt $(SCHED_SRC)
 
 # The summary line is printed last, after any simulator messages
 unit-sched: $(SCHED_DIR)/Vtb_sched
-	@$(SCHED_DIR)/Vtb_sched +verilator+rand+reset+2 +verilator+quiet > $(SCHED_DIR)/run.log 2>&1; \
+	@$(SCHED_DIR)/Vtb_sched +verilator+rand+reset+2 +verilator+quiet $(call cover_file,unit-sched) > $(SCHED_DIR)/run.log 2>&1; \
 	  status=$$?; grep -v '^sched: [0-9]' $(SCHED_DIR)/run.log; \
 	  grep '^sched: [0-9]' $(SCHED_DIR)/run.log || echo 'sched: 0 passed, 1 failed'; \
 	  exit $$status

@@ -17,21 +17,21 @@ VNU_WAIVERS := -Wno-UNUSEDPARAM -Wno-SYMRSVDWORD
 
 $(VNU_DIR)/Vtb_vnu: $(VNU_SRC) rtl/qld_assert.svh dv/unit/vnu/unit.mk
 	@mkdir -p $(VNU_DIR)
-	$(VERILATOR) --binary --timing --timescale 1ns/1ps --assert -Wall $(VNU_WAIVERS) \
+	$(VERILATOR) $(COVER_VFLAGS) --binary --timing --timescale 1ns/1ps --assert -Wall $(VNU_WAIVERS) \
 	  --x-assign unique --x-initial unique -Irtl --top-module tb_vnu --Mdir $(VNU_DIR) \
 	  -o Vtb_vnu -j $(JOBS) $(VNU_SRC)
 
 $(SEQ_DIR)/Vtb_seq: $(SEQ_SRC) rtl/qld_assert.svh dv/unit/vnu/unit.mk
 	@mkdir -p $(SEQ_DIR)
-	$(VERILATOR) --binary --timing --timescale 1ns/1ps --assert -Wall $(VNU_WAIVERS) \
+	$(VERILATOR) $(COVER_VFLAGS) --binary --timing --timescale 1ns/1ps --assert -Wall $(VNU_WAIVERS) \
 	  --x-assign unique --x-initial unique -Irtl --top-module tb_seq --Mdir $(SEQ_DIR) \
 	  -o Vtb_seq -j $(JOBS) $(SEQ_SRC)
 
 # The summary lines are printed last, after any simulator messages
 unit-vnu: $(VNU_DIR)/Vtb_vnu $(SEQ_DIR)/Vtb_seq
-	@$(VNU_DIR)/Vtb_vnu +verilator+rand+reset+2 +verilator+quiet > $(VNU_DIR)/run.log 2>&1; \
+	@$(VNU_DIR)/Vtb_vnu +verilator+rand+reset+2 +verilator+quiet $(call cover_file,unit-vnu) > $(VNU_DIR)/run.log 2>&1; \
 	  vnu_status=$$?; \
-	  $(SEQ_DIR)/Vtb_seq +verilator+rand+reset+2 +verilator+quiet > $(SEQ_DIR)/run.log 2>&1; \
+	  $(SEQ_DIR)/Vtb_seq +verilator+rand+reset+2 +verilator+quiet $(call cover_file,unit-seq) > $(SEQ_DIR)/run.log 2>&1; \
 	  seq_status=$$?; \
 	  grep -v '^vnu: [0-9]' $(VNU_DIR)/run.log; grep -v '^seq: [0-9]' $(SEQ_DIR)/run.log; \
 	  grep '^vnu: [0-9]' $(VNU_DIR)/run.log || echo 'vnu: 0 passed, 1 failed'; \

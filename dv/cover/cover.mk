@@ -1,0 +1,90 @@
+# =============================================================================
+# cover.mk : code and functional coverage over the CI tests
+# =============================================================================
+
+COVER        ?= 0
+COV_OBJ      := $(OBJ)/cover
+COV_BIND     := $(sort $(wildcard dv/cover/*.sv))
+COV_FLAGS    := --coverage-line --coverage-user
+COV_TARGET   := 90
+COV_MISSES   := dv/cover/known_misses.txt
+COV_EXCLUDE  := dv/cover/exclude.txt
+COV_UNITS    := $(filter-out rtl/qld_pkg.sv,$(TB_RTL))
+COV_LCOV     := lcov --quiet --rc branch_coverage=1 --ignore-errors inconsistent,unused
+
+# Coverage runs reuse every build and test rule with OBJ moved under obj/cover
+ifeq ($(COVER),1)
+TB_VFLAGS    += $(COV_FLAGS)
+TB_SRC       += $(abspath $(COV_BIND))
+COVER_VFLAGS  = $(COV_FLAGS)
+cover_file    = +verilator+coverage+file+$(OBJ)/data/$(1).dat
+
+$(OBJ)/qld_sim $(TB_SIM_Z64) $(TB_SIM_Z64C3) $(TB_SIM_Z128) $(TB_SIM_LAYOUT): $(COV_BIND)
+endif
+
+# -----------------------------------------------------------------------------
+# Top-level tests added for coverage, run by make test as well
+# -----------------------------------------------------------------------------
+COV_NAMES    :=
+
+# Holds 2 and 3 in flight together, columns of three and four slots
+COV_NAMES    += z64-hold23
+TOP_BIN_z64-hold23   := $(TB_SIM_Z64)
+TOP_ARGS_z64-hold23  := --code t_hold2_z64.qct --code2 t_hold3_z64.qct --rber 3e-2 --iter-cap 12 \
+                        --queues 4 --latency-queues 3 --full-out --bp 0.2 --frames 16 --seed 211
+
+# Weight-1 queues gain 65,535 slots a round, past the range of the pick and
+# admission keys, so both keys saturate
+COV_NAMES    += z64-quantum-max
+TOP_BIN_z64-quantum-max  := $(TB_SIM_Z64)
+TOP_ARGS_z64-quantum-max := --code r889_z64.qct --rber 4e-3 --queues 2 --weights 1,1 --quantum 65535 \
+                            --frames 16 --seed 223
+
+$(foreach name,$(COV_NAMES),$(eval $(call top_rule,$(name))))
+
+TOP_TESTS    += $(addprefix top-,$(COV_NAMES))
+COV_TESTS    := $(filter-out unit-model,$(UNIT_TESTS)) $(TOP_TESTS)
+
+.PHONY: coverage cover-run cover-report
+
+# -----------------------------------------------------------------------------
+# Runs
+# -----------------------------------------------------------------------------
+# Every test runs even when another fails, and the report is made from what
+# was written. A failed test or a missing data file still fails the target.
+coverage:
+	@command -v lcov > /dev/null || { echo "error: lcov not found (Debian package lcov)" >&2; exit 1; }
+	@start=$$SECONDS; status=0; \
+	  $(MAKE) --no-print-directory cover-run || status=1; \
+	  $(MAKE) --no-print-directory cover-report || status=1; \
+	  echo "make coverage took $$(( SECONDS - start )) s"; \
+	  exit $$status
+
+cover-run:
+	rm -rf $(COV_OBJ)/data && mkdir -p $(COV_OBJ)/data
+	$(MAKE) --no-print-directory COVER=1 OBJ=$(COV_OBJ) -j$(JOBS) sim-all
+	COVER=1 OBJ=$(COV_OBJ) TEST_JOBS=$(JOBS) bash dv/run_tests.sh $(COV_TESTS)
+
+# -----------------------------------------------------------------------------
+# Report
+# -----------------------------------------------------------------------------
+# The hierarchy and page keys are dropped before the merge, so the instances
+# of a module in every build and unit testbench count as one unit.
+cover-report:
+	@missing=0; for test in $(COV_TESTS); do \
+	  test -s $(COV_OBJ)/data/$$test.dat || { echo "error: no coverage data from $$test"; missing=1; }; \
+	done; exit $$missing
+	verilator_coverage --write $(COV_OBJ)/all.dat $(wildcard $(COV_OBJ)/data/*.dat)
+	sed -e "s/\x01page\x02[^\x01']*//" -e "s/\x01h\x02[^\x01']*//" $(COV_OBJ)/all.dat > $(COV_OBJ)/flat.dat
+	verilator_coverage --write $(COV_OBJ)/units.dat $(COV_OBJ)/flat.dat
+	awk -f dv/cover/exclude.awk $(COV_EXCLUDE) $(COV_OBJ)/units.dat > $(COV_OBJ)/kept.dat
+	verilator_coverage --filter-type line --write-info $(COV_OBJ)/line.raw.info $(COV_OBJ)/kept.dat
+	verilator_coverage --filter-type branch --write-info $(COV_OBJ)/branch.raw.info $(COV_OBJ)/kept.dat
+	$(COV_LCOV) --add-tracefile $(COV_OBJ)/line.raw.info -o $(COV_OBJ)/line.info
+	$(COV_LCOV) --add-tracefile $(COV_OBJ)/branch.raw.info -o $(COV_OBJ)/branch.info
+	rm -rf $(COV_OBJ)/annotate
+	verilator_coverage --filter-type user --annotate-all --annotate-min 1 --annotate $(COV_OBJ)/annotate \
+	  $(COV_OBJ)/units.dat > $(COV_OBJ)/user.txt
+	@awk -v target=$(COV_TARGET) -v units="$(COV_UNITS)" -f dv/cover/table.awk \
+	  $(COV_MISSES) $(COV_OBJ)/line.info $(COV_OBJ)/branch.info \
+	  $(COV_OBJ)/annotate/qld_cover_*.sv
