@@ -207,6 +207,8 @@ dv/builds.mk. Table 4 lists them.
    top-z64-r95,
    top-z64-limits,
    top-z64-hold-mix
+   top-z64-hold23        z64        Codes of hold 2 and 3 in the two code slots, columns of
+                                    three and four slots (test list of dv/cover/cover.mk)
    unit-sched            several    Admission, deficits, bucket, bank S, chasing, stall stops,
                                     failed loads, bad heads, queue aborts
    ====================  =========  ==========================================================
@@ -233,3 +235,194 @@ The cases of Table 5 are part of the plan but have no test yet.
    A chased load pauses for 2,000 cycles while bulk work runs    Chasing
    Latency job arrives while two bulk contexts alternate         Latency class
    ============================================================  ==============================
+
+5. Coverage
+===========
+
+5.1 Measurement
+---------------
+
+``make coverage`` builds every harness build and unit testbench again under
+obj/cover with Verilator's --coverage-line and --coverage-user, runs the CI
+test list on them (every top-level test of dv/tb/tb.mk and dv/cover/cover.mk
+and every unit test of dv/unit/\*/unit.mk, without the model self-test) and
+merges the data files with verilator_coverage. Verilator 5.052 records two kinds
+of code point under --coverage-line: line points on every statement block and
+case item, and branch points on both arms of every if (an if without else
+included) and every conditional operator. The hierarchy is dropped from every
+point before the merge, so a unit counts once, with every instance in every
+build and unit testbench merged. verilator_coverage --write-info writes the
+line points and the branch points to two lcov files, and lcov gives the lines
+hit per source file and the branch arms taken.
+
+The target is 90% of lines and 90% of branches in every unit. A unit below it
+fails the target unless it is listed in dv/cover/known_misses.txt, which holds
+the same items as the known-issues list. The target also fails when a test
+fails (other than a listed known failure), when a test writes no data file,
+or when a cover point is not hit and not listed. The table and the list of
+cover points are printed at the end of the run, and ``make cover-report``
+prints them again from the data of the last run.
+
+Continuous assignments carry no code point in Verilator, so the line figure
+counts the lines of procedural blocks and functions. An excluded point is
+listed in dv/cover/exclude.txt with its file, its line range, the text that
+the first line of the range must still hold and the reason. The report fails
+when that text is no longer there or the range holds no point, so an exclusion
+never moves onto other code when a file changes.
+
+5.2 Units
+---------
+
+The figures of Table 6 were measured by ``make coverage`` on commit 7512ad6,
+whose RTL is that of commit 040c81e. Every unit meets the target. The units
+marked with an asterisk (qld_sched, qld_share, qld_seq, qld_sched_bank,
+qld_intake) are being changed, and their figures must be measured again on
+the final RTL.
+
+.. table:: Table 6. Line and branch coverage per unit
+
+   ==================  ===============  ==============  ==========
+   Unit                Lines            Branches        Excluded
+   ==================  ===============  ==============  ==========
+   qld_intake \*       109/109, 100%    75/75, 100%     none
+   qld_queues          47/47, 100%      45/45, 100%     none
+   qld_share \*        143/143, 100%    74/76, 97.4%    3 ranges
+   qld_sched \*        185/185, 100%    109/110, 99.1%  none
+   qld_sched_bank \*   96/96, 100%      50/50, 100%     none
+   qld_sched_stall     10/10, 100%      6/6, 100%       1 line
+   qld_llrmap          103/103, 100%    69/69, 100%     none
+   qld_seq \*          110/110, 100%    77/77, 100%     none
+   qld_ctxmem          52/52, 100%      41/41, 100%     none
+   qld_ram_sp          4/4, 100%        4/4, 100%       none
+   qld_cnu             100/100, 100%    57/57, 100%     1 range
+   qld_cnu_stage       63/63, 100%      27/27, 100%     none
+   qld_perm            6/6, 100%        2/2, 100%       none
+   qld_rotator         16/16, 100%      12/12, 100%     none
+   qld_vnu             75/75, 100%      38/38, 100%     none
+   qld_out             105/105, 100%    70/70, 100%     none
+   qld_top             10/10, 100%      2/2, 100%       none
+   ==================  ===============  ==============  ==========
+
+Three branch arms are not taken. The negative saturation of the pick key and
+of the admission key in qld_share needs a queue whose deficit lies more than
+32,768 slots per unit of weight below zero, which no test reaches. In
+qld_sched, a bad descriptor popped by admission in the cycle of an abort of
+its own queue is not reached.
+
+The exclusions are given in Table 7.
+
+.. table:: Table 7. Excluded code points
+
+   =======================  ==========  ======================================================
+   File                     Lines       Reason
+   =======================  ==========  ======================================================
+   qld_share.sv             77 to 84    Constant function, called only at elaboration to set
+                                        a localparam
+   qld_share.sv             106 to 111  Verilator 5.052 never counts an if arm that ends in a
+                                        return from a function (checked on a small
+                                        testbench). The else arms of both ifs are counted
+   qld_share.sv             478 to 498  Constant functions, called only at elaboration to size
+                                        the adder tree
+   qld_sched_stall.sv       50          Saturation guard of the count of passes without gain.
+                                        A job decides at most 255 passes after pass 0, so the
+                                        count never passes 255
+   qld_cnu.sv               536 to 538  Failure arm of an assertion helper, which also returns
+                                        from a function
+   =======================  ==========  ======================================================
+
+5.3 Cover Points
+----------------
+
+The functional cover points are cover property statements in modules of
+dv/cover/ that are bound into the harness builds, so no RTL file holds them.
+qld_cover_ports watches the ports of qld_top, qld_cover_sched the ports of
+qld_sched and qld_cover_seq the ports of qld_seq. Verilator counts each with
+--coverage-user, and the report reads the counts from the annotated sources of
+the merged data. Table 8 gives every point and its result.
+
+.. table:: Table 8. Functional cover points
+
+   ===========================  =========  ==================================================  ===========
+   Cover point                  Module     Hit when                                            Result
+   ===========================  =========  ==================================================  ===========
+   cp_corrected,                ports      A status beat carries the result                    all hit
+   cp_uncorrectable,
+   cp_stalled
+   cp_aborted_desc,             ports      A status beat carries ABORTED with the reason       all hit
+   cp_aborted_input,
+   cp_aborted_timeout,
+   cp_aborted_abort
+   cp_sense_hard,               ports      A descriptor of the sense mode is accepted          all hit
+   cp_sense_soft1 to 3
+   cp_hold_0 to cp_hold_4       seq        The first slot of a pass of a code with hold H      all hit
+                                           issues
+   cp_column_1 to cp_column_5   seq        The last slot of a column that issued in one to     all hit
+                                           five slots
+   cp_chase_to_end              sched      A chased pass 0 reaches its decision                hit
+   cp_chase_abandoned           sched      A chased pass 0 is abandoned                        hit
+   cp_abort_queued              sched      An abort while its queue has a waiting head         hit
+   cp_abort_loading,            sched      An abort while a context of the queue is loading,   all hit
+   cp_abort_ready,                         ready, decoding in a pass, decoding between
+   cp_abort_in_pass,                       passes or done
+   cp_abort_between_passes,
+   cp_abort_done
+   cp_err_unmapped              ports      PSLVERR, address not in the register map            hit
+   cp_err_missing_queue         ports      PSLVERR, queue register of a missing queue          hit
+   cp_err_table_outside         ports      PSLVERR, code-table slot above 295 or word above 4  hit
+   cp_err_misaligned            ports      PSLVERR, address bits 1:0 not zero                  hit
+   cp_err_strobe                ports      PSLVERR, write with pstrb_i not all ones            hit
+   cp_err_read_only             ports      PSLVERR, write of a read-only register              hit
+   cp_err_llr_sign              ports      PSLVERR, LLR entry of the wrong sign                hit
+   cp_err_weight_zero           ports      PSLVERR, QUEUE_CFG weight 0                         hit
+   cp_err_abort_queue           ports      PSLVERR, ABORT of a missing queue                   hit
+   cp_err_slots_value           ports      PSLVERR, CODE_SLOTS count or hold out of range      hit
+   cp_err_code_locked           ports      PSLVERR, code-slot write while enabled or in use    hit
+   cp_err_ctrl_in_use           ports      PSLVERR, CODE_CTRL write refused while in use       hit
+   cp_class_to_latency,         ports      A QUEUE_CFG write changes the class of a queue      both hit
+   cp_class_to_bulk
+   cp_class_change_busy         ports      The same while the queue holds jobs                 not hit
+   cp_held_pass                 ports      A PERF_HELD read returns a nonzero count            not hit
+   cp_order_across_queues       ports      A status beat leaves while another queue owes a     hit
+                                           record of a descriptor accepted earlier
+   cp_order_within_queue        sched      A done context waits while an earlier job of its    hit
+                                           queue is undecided
+   cp_queue_full                ports      A bit of desc_full_o is set                         hit
+   cp_full_queue_blocks         ports      A descriptor waits with desc_ready_o low            hit
+   ===========================  =========  ==================================================  ===========
+
+Two points are not hit, and both are listed in dv/cover/known_misses.txt and
+in the known issues. No harness option changes the class of a queue that holds
+jobs, because the harness programs each class once before traffic. Held passes
+are not built, so PERF_HELD never counts. Its cover point is written against
+the interface specification and will be hit once a test holds a pass.
+
+5.4 Run Time
+------------
+
+The coverage builds dominate the run time. Table 9 gives the times measured on
+the shared 8-core machine, whose load average stood near 20, with at most
+three compiler or simulator jobs of make coverage at once. The run was not
+measured end to end in one go, because the builds were made in two batches
+before the last run of the tests.
+
+.. table:: Table 9. Run time of make coverage
+
+   ==================================================  ===========  ==========
+   Step                                                Wall (s)     CPU (s)
+   ==================================================  ===========  ==========
+   Default harness build, two compiler jobs            1,298        1,430
+   z64c3, layout and z128 harness builds, one job      2,132        2,048
+   each, one after another
+   z64 harness build, two compiler jobs                about 900    663
+   Seven unit testbench builds with their six unit     2,684        not taken
+   tests, one job each
+   Tests and report (make coverage JOBS=3, every       394          459
+   build up to date)
+   ==================================================  ===========  ==========
+
+The measured CPU time is 4,600 seconds without the unit builds, and the unit
+builds add up to 2,684 seconds more, so make coverage needs about 7,000 CPU
+seconds, nearly all of it compiling the instrumented C++. That gives an
+estimate of one hour on two cores and 15 to 20 minutes on eight, where the
+default harness build sets the floor. These are estimates from the figures
+above, not runs on two or eight free cores.
