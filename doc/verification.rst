@@ -209,6 +209,8 @@ dv/builds.mk. Table 4 lists them.
    top-z64-hold-mix
    top-z64-hold23        z64        Codes of hold 2 and 3 in the two code slots, columns of
                                     three and four slots (test list of dv/cover/cover.mk)
+   top-z64-quantum-max   z64        QUANTUM 65,535 with weight-1 queues, so the pick and
+                                    admission keys saturate (test list of dv/cover/cover.mk)
    unit-sched            several    Admission, deficits, bucket, bank S, chasing, stall stops,
                                     failed loads, bad heads, queue aborts
    ====================  =========  ==========================================================

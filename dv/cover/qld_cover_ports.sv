@@ -22,15 +22,15 @@ module qld_cover_ports
     input logic [APB_DW-1:0] prdata_o,
     input logic              pslverr_o,
 
-    input logic                  desc_valid_i,
-    input logic                  desc_ready_o,
-    input desc_t                 desc_i,
-    input logic [NUM_QUEUES-1:0] desc_full_o,
+    input logic                   desc_valid_i,
+    input logic                   desc_ready_o,
+    input desc_t                  desc_i,
+    input logic  [NUM_QUEUES-1:0] desc_full_o,
 
-    input logic              m_axis_tvalid_o,
-    input logic              m_axis_tready_i,
-    input logic [AXIS_W-1:0] m_axis_tdata_o,
-    input out_user_t         m_axis_tuser_o
+    input logic                   m_axis_tvalid_o,
+    input logic                   m_axis_tready_i,
+    input logic      [AXIS_W-1:0] m_axis_tdata_o,
+    input out_user_t              m_axis_tuser_o
 );
 
   localparam int unsigned STAMP_W = 32;
@@ -89,8 +89,8 @@ module qld_cover_ports
   logic              mapped;
   logic              read_only;
 
-  assign addr          = paddr_i;
-  assign aligned       = (addr[1:0] == 2'b00);
+  assign addr = paddr_i;
+  assign aligned = (addr[1:0] == 2'b00);
 
   assign fixed_rw      = addr inside {A_ERR_STATUS, A_IRQ_ENABLE, A_QUANTUM, A_BUCKET_RATE,
                                       A_BUCKET_DEPTH, A_STALL_PASSES, A_LOAD_TIMEOUT, A_SCHED_CTRL,
@@ -98,27 +98,26 @@ module qld_cover_ports
   assign fixed_ro      = addr inside {A_ID, A_BUILD, A_CTX_BUSY, A_STRAY_COUNT, A_BUCKET_LEVEL,
                                       A_SCHED_STATUS, A_ABORT_STATUS};
 
-  assign queue_cfg     = in_bank(addr, 16'h0100);
-  assign queue_ro      = in_bank(addr, 16'h0140) || in_bank(addr, 16'h0840)
-                         || in_bank(addr, 16'h0880);
-  assign queue_reg     = queue_cfg || queue_ro;
+  assign queue_cfg = in_bank(addr, 16'h0100);
+  assign queue_ro = in_bank(addr, 16'h0140) || in_bank(addr, 16'h0840) || in_bank(addr, 16'h0880);
+  assign queue_reg = queue_cfg || queue_ro;
   assign queue_missing = queue_reg && (32'(bank_queue(addr)) >= NUM_QUEUES);
 
-  assign llr_reg       = (addr[APB_AW-1:5] == 11'h010);
-  assign code_word     = addr[4:2];
-  assign code_reg      = (addr[APB_AW-1:6] == 10'h00C) && (code_word < 3'd4);
-  assign code_ctrl     = code_reg && (code_word == 3'd0);
-  assign code_slots    = code_reg && (code_word == 3'd2);
-  assign perf_ro       = (addr > A_PERF_CTRL) && (addr <= A_PERF_HELD);
+  assign llr_reg = (addr[APB_AW-1:5] == 11'h010);
+  assign code_word = addr[4:2];
+  assign code_reg = (addr[APB_AW-1:6] == 10'h00C) && (code_word < 3'd4);
+  assign code_ctrl = code_reg && (code_word == 3'd0);
+  assign code_slots = code_reg && (code_word == 3'd2);
+  assign perf_ro = (addr > A_PERF_CTRL) && (addr <= A_PERF_HELD);
 
-  assign table_reg     = (addr >= 16'h4000) && (addr < 16'hC000);
-  assign table_slot    = addr[13:5];
-  assign table_word    = addr[4:2];
+  assign table_reg = (addr >= 16'h4000) && (addr < 16'hC000);
+  assign table_slot = addr[13:5];
+  assign table_word = addr[4:2];
   assign table_outside = table_reg && ((table_slot >= 9'(MAX_SLOTS)) || (table_word > 3'd4));
 
   assign mapped        = aligned && (fixed_rw || fixed_ro || (queue_reg && !queue_missing) || llr_reg
                                      || code_reg || perf_ro || (table_reg && !table_outside));
-  assign read_only     = fixed_ro || queue_ro || perf_ro;
+  assign read_only = fixed_ro || queue_ro || perf_ro;
 
   // ---------------------------------------------------------------------------
   // PSLVERR cases
@@ -134,9 +133,12 @@ module qld_cover_ports
   assign strobe_ok = (pstrb_i == 4'hF);
 
   logic slots_bad;
+  logic code_locked;
 
-  assign slots_bad = (pwdata_i[8:0] == '0) || (pwdata_i[8:0] > 9'(MAX_SLOTS))
-                     || (pwdata_i[18:16] > 3'(MAX_HOLD));
+  assign slots_bad   = (pwdata_i[8:0] == '0) || (pwdata_i[8:0] > 9'(MAX_SLOTS))
+                       || (pwdata_i[18:16] > 3'(MAX_HOLD));
+  assign code_locked = (code_reg && !code_ctrl && !(code_slots && slots_bad))
+                       || (table_reg && !table_outside);
 
   `QLD_COVER(cp_err_unmapped, apb_error && aligned && !mapped && !queue_missing && !table_outside)
   `QLD_COVER(cp_err_missing_queue, apb_error && aligned && queue_missing)
@@ -148,9 +150,7 @@ module qld_cover_ports
   `QLD_COVER(cp_err_weight_zero, apb_error && pwrite_i && strobe_ok && queue_cfg && !queue_missing)
   `QLD_COVER(cp_err_abort_queue, apb_error && pwrite_i && strobe_ok && addr == A_ABORT)
   `QLD_COVER(cp_err_slots_value, apb_error && pwrite_i && strobe_ok && code_slots && slots_bad)
-  `QLD_COVER(cp_err_code_locked,
-             apb_error && pwrite_i && strobe_ok && ((code_reg && !code_ctrl && !(code_slots && slots_bad))
-                                                    || (table_reg && !table_outside)))
+  `QLD_COVER(cp_err_code_locked, apb_error && pwrite_i && strobe_ok && code_locked)
   `QLD_COVER(cp_err_ctrl_in_use, apb_error && pwrite_i && strobe_ok && code_ctrl)
 
   // ---------------------------------------------------------------------------
@@ -179,7 +179,8 @@ module qld_cover_ports
   // ---------------------------------------------------------------------------
   // Held pass, read back as a PERF_HELD increment
   // ---------------------------------------------------------------------------
-  `QLD_COVER(cp_held_pass, apb_done && !pwrite_i && !pslverr_o && addr == A_PERF_HELD && prdata_o != '0)
+  `QLD_COVER(cp_held_pass,
+             apb_done && !pwrite_i && !pslverr_o && addr == A_PERF_HELD && prdata_o != '0)
 
   // ---------------------------------------------------------------------------
   // Descriptors: sense modes and full queues
@@ -219,12 +220,12 @@ module qld_cover_ports
   // ---------------------------------------------------------------------------
   // Each accepted descriptor is stamped with its acceptance count. A record
   // leaves out of order when another queue still owes a record stamped earlier.
-  logic [STAMP_W-1:0]                             accepted_q;
-  logic [NUM_QUEUES-1:0][SEQ_W-1:0]               next_seq_q;
-  logic [NUM_QUEUES-1:0][SEQ_W-1:0]               sent_seq_q;
+  logic [   STAMP_W-1:0]                          accepted_q;
+  logic [NUM_QUEUES-1:0][ SEQ_W-1:0]              next_seq_q;
+  logic [NUM_QUEUES-1:0][ SEQ_W-1:0]              sent_seq_q;
   logic [NUM_QUEUES-1:0][STAMPS-1:0][STAMP_W-1:0] stamp_q;
   logic                                           counted;
-  logic [STAMP_W-1:0]                             record_stamp;
+  logic [   STAMP_W-1:0]                          record_stamp;
   logic                                           older_waiting;
 
   assign counted      = accept && (32'(desc_i.queue) < NUM_QUEUES);
@@ -249,8 +250,8 @@ module qld_cover_ports
       stamp_q    <= '0;
     end else begin
       if (counted) begin
-        accepted_q                                                        <= accepted_q + 1'b1;
-        next_seq_q[desc_i.queue]                                          <= next_seq_q[desc_i.queue] + 1'b1;
+        accepted_q <= accepted_q + 1'b1;
+        next_seq_q[desc_i.queue] <= next_seq_q[desc_i.queue] + 1'b1;
         stamp_q[desc_i.queue][next_seq_q[desc_i.queue][SLOT_IDX_W-1:0]] <= accepted_q;
       end
       if (status_beat && 32'(record.queue) < NUM_QUEUES) begin

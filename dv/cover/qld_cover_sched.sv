@@ -65,7 +65,8 @@ module qld_cover_sched
 
   logic abort_queued;
 
-  assign abort_queued = abort_valid_i && 32'(abort_queue_i) < NUM_QUEUES && head_valid_i[abort_queue_i];
+  assign abort_queued = abort_valid_i && (32'(abort_queue_i) < NUM_QUEUES)
+                        && head_valid_i[abort_queue_i];
 
   `QLD_COVER(cp_abort_queued, abort_queued)
   `QLD_COVER(cp_abort_loading, abort_loading != '0)
