@@ -255,7 +255,8 @@ included) and every conditional operator. The hierarchy is dropped from every
 point before the merge, so a unit counts once, with every instance in every
 build and unit testbench merged. verilator_coverage --write-info writes the
 line points and the branch points to two lcov files, and lcov gives the lines
-hit per source file and the branch arms taken.
+hit per source file and the branch arms taken. make coverage needs lcov (the
+Debian package, version 2) and stops with an error when it is missing.
 
 The target is 90% of lines and 90% of branches in every unit. A unit below it
 fails the target unless it is listed in dv/cover/known_misses.txt, which holds
@@ -265,8 +266,9 @@ or when a cover point is not hit and not listed. The table and the list of
 cover points are printed at the end of the run, and ``make cover-report``
 prints them again from the data of the last run.
 
-Continuous assignments carry no code point in Verilator, so the line figure
-counts the lines of procedural blocks and functions. An excluded point is
+Continuous assignments carry no line point in Verilator, so the line figure
+counts the lines of procedural blocks and functions. Their conditional
+operators do carry branch points. An excluded point is
 listed in dv/cover/exclude.txt with its file, its line range, the text that
 the first line of the range must still hold and the reason. The report fails
 when that text is no longer there or the range holds no point, so an exclusion
