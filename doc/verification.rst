@@ -281,7 +281,10 @@ The figures of Table 6 were measured by ``make coverage`` on commit 7512ad6,
 whose RTL is that of commit 040c81e. Every unit meets the target. The units
 marked with an asterisk (qld_sched, qld_share, qld_seq, qld_sched_bank,
 qld_intake) are being changed, and their figures must be measured again on
-the final RTL.
+the final RTL. After that run, qld_cover_ports and qld_cover_sched were
+formatted with Verible and one condition was moved into a named signal, and
+top-z64-periphery and top-z64-abort were run again on the rebuilt z64 build
+with the same cover-point results.
 
 .. table:: Table 6. Line and branch coverage per unit
 
