@@ -284,7 +284,7 @@ qld_intake) are being changed, and their figures must be measured again on
 the final RTL. After that run, qld_cover_ports and qld_cover_sched were
 formatted with Verible and one condition was moved into a named signal, and
 top-z64-periphery and top-z64-abort were run again on the rebuilt z64 build
-with the same cover-point results.
+where the points of the reformatted modules were hit again.
 
 .. table:: Table 6. Line and branch coverage per unit
 
