@@ -284,8 +284,7 @@ qld_intake) are being changed, and their figures must be measured again on
 the final RTL. After that run, qld_cover_ports and qld_cover_sched were
 formatted with Verible and one condition was moved into a named signal, and
 top-z64-periphery and top-z64-abort were run again on the rebuilt z64 build
-where cp_err_code_locked, whose condition moved, and the abort points were
-hit again.
+where cp_err_code_locked, whose condition moved, was hit again.
 
 .. table:: Table 6. Line and branch coverage per unit
 
