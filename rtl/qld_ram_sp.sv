@@ -5,16 +5,22 @@
 module qld_ram_sp
   import qld_pkg::*;
 #(
-    parameter  int unsigned WORDS      = 64,
-    parameter  int unsigned WIDTH      = 32,
+    parameter  int unsigned WORDS       = 64,
+    parameter  int unsigned WIDTH       = 32,
     // With HOLD_RDATA clear, rdata_o is defined only in the cycle after a read.
     // The behavioural array always holds, so only the macro branch reads it.
     /* verilator lint_off UNUSEDPARAM */
-    parameter  bit          HOLD_RDATA = 1'b1,
+    parameter  bit          HOLD_RDATA  = 1'b1,
     /* verilator lint_on UNUSEDPARAM */
     // Largest array kept in flops, at most the flow's limit of 4,096 bits
-    parameter  int unsigned FLOP_BITS  = 4096,
-    localparam int unsigned ADDR_W     = clog2_min1(WORDS)
+    parameter  int unsigned FLOP_BITS   = 4096,
+    // A macro shape (words x bits) given here is used in place of the one
+    // chosen by area. 0 leaves the choice to the wrapper.
+    /* verilator lint_off UNUSEDPARAM */
+    parameter  int unsigned MACRO_WORDS = 0,
+    parameter  int unsigned MACRO_BITS  = 0,
+    /* verilator lint_on UNUSEDPARAM */
+    localparam int unsigned ADDR_W      = clog2_min1(WORDS)
 ) (
     input  logic              clk_i,
     input  logic              en_i,
@@ -110,7 +116,16 @@ module qld_ram_sp
     return best;
   endfunction
 
-  localparam int unsigned SHAPE = pick_shape();
+  function automatic int unsigned named_shape();
+    for (int unsigned shape = 0; shape < SHAPES; shape++) begin
+      if (shape_words(shape) == MACRO_WORDS && shape_bits(shape) == MACRO_BITS) begin
+        return shape;
+      end
+    end
+    return SHAPES;
+  endfunction
+
+  localparam int unsigned SHAPE = (MACRO_WORDS == 0) ? pick_shape() : named_shape();
   localparam int unsigned TILE_WORDS = shape_words(SHAPE);
   localparam int unsigned TILE_BITS = shape_bits(SHAPE);
   localparam int unsigned TILE_AW = $clog2(TILE_WORDS);
@@ -119,6 +134,10 @@ module qld_ram_sp
   localparam int unsigned ROW_SEL_W = (ROWS <= 2) ? 1 : $clog2(ROWS);
   localparam int unsigned EXT_AW = TILE_AW + ROW_SEL_W;
   localparam int unsigned PAD_W = COLS * TILE_BITS;
+
+  if (USE_MACRO && SHAPE == SHAPES) begin : g_shape_check
+    $error("qld_ram_sp: MACRO_WORDS x MACRO_BITS is not a fakeram7 shape");
+  end
 `else
   localparam bit USE_MACRO = 1'b0;
 `endif

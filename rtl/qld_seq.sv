@@ -169,10 +169,14 @@ module qld_seq
     assign ram_we           = ctab_hit && ctab_write_i;
     assign ram_addr         = fetch_busy[code] ? fetch_addr : ctab_slot_i;
 
+    // The table takes nine 128x64 macros. The area choice would give 25
+    // 64x28 macros, whose halos crowd the core of the unit layout.
     qld_ram_sp #(
-        .WORDS     (MAX_SLOTS),
-        .WIDTH     (ENTRY_W),
-        .HOLD_RDATA(1'b0)
+        .WORDS      (MAX_SLOTS),
+        .WIDTH      (ENTRY_W),
+        .HOLD_RDATA (1'b0),
+        .MACRO_WORDS(128),
+        .MACRO_BITS (64)
     ) u_table_ram (
         .clk_i  (clk_i),
         .en_i   (ram_en),
