@@ -1,6 +1,6 @@
 #!/usr/bin/env python3
 # =============================================================================
-# report.py : figures from the OpenROAD flow reports
+# report.py : figures of one OpenROAD flow run
 # =============================================================================
 
 import argparse
@@ -9,394 +9,259 @@ import re
 import sys
 from pathlib import Path
 
-PLATFORM = "asap7"
-DESIGN = "qld"
-TOP = "qld_top"
-CTX_SCOPE = "g_ctx[0].u_ctxmem"
-PATHS_SHOWN = 10
+CORNERS = ["WC", "BC"]
+CHECKS = ["setup", "hold"]
 DRC_METRIC = "detailedroute__route__drc_errors"
+PATHS_SHOWN = 10
+ELAPSED = re.compile(r"Elapsed time: ([\d:.]+)\[h:\]min:sec\..*Peak memory: (\d+)KB")
 
 
 class ReportError(Exception):
     pass
 
 
-def need(path):
+class Run:
+    def __init__(self, work, build, unit):
+        self.build = build
+        self.name = build if unit == "qld_top" else f"{build}-{unit.removeprefix('qld_')}"
+        for kind in ["reports", "results", "logs"]:
+            setattr(self, kind, work / kind / "asap7" / "qld" / self.name)
+
+
+def read(path):
     if not path.is_file():
         raise ReportError(f"missing report {path}")
-    return path
+    return path.read_text(errors="replace")
 
 
-def table(headers, rows, align):
-    cells = [[str(value) for value in row] for row in [headers] + rows]
-    widths = [max(len(row[i]) for row in cells) for i in range(len(headers))]
-    lines = []
-    for index, row in enumerate(cells):
-        parts = []
-        for i, value in enumerate(row):
-            parts.append(value.rjust(widths[i]) if align[i] == "r" else value.ljust(widths[i]))
-        lines.append("  ".join(parts).rstrip())
-        if index == 0:
-            lines.append("  ".join("-" * width for width in widths))
-    return "\n".join(lines)
-
-
-def section(title):
-    print()
-    print(title)
-    print("=" * len(title))
+def show(title, rows):
+    rows = [[str(value) for value in row] for row in rows]
+    widths = [max(len(row[i]) for row in rows) for i in range(len(rows[0]))]
+    print(f"\n{title}")
+    for row in rows:
+        print("  ".join(value.rjust(width) if re.fullmatch(r"-?[\d.]+", value) else
+                        value.ljust(width) for value, width in zip(row, widths)).rstrip())
 
 
 # -----------------------------------------------------------------------------
-# Cells, flops and macros
+# Flow reports
 # -----------------------------------------------------------------------------
-def read_cells(reports):
-    text = need(reports / "synth_stat.txt").read_text()
-    total = None
-    area = None
-    types = {}
-    for line in text.splitlines():
-        match = re.match(r"^\s+(\d+)\s+(\S+)\s+cells$", line)
-        if match:
-            total = int(match.group(1))
-            continue
-        match = re.match(r"^\s+(\d+)\s+\S+\s+(\w+)$", line)
-        if match and total is not None:
-            types[match.group(2)] = types.get(match.group(2), 0) + int(match.group(1))
-        match = re.match(r"^\s+Chip area for module .*: ([\d.]+)$", line)
-        if match:
-            area = float(match.group(1))
-    if total is None or area is None or not types:
+def read_cells(run):
+    table = re.search(r"^ +(\d+) +\S+ +cells\n(.*?)\n\n +Chip area for module .*: ([\d.]+)$",
+                      read(run.reports / "synth_stat.txt"), re.S | re.M)
+    if not table:
         raise ReportError("synth_stat.txt has no cell table")
-    return total, area, types
+    types = {}
+    for line in table.group(2).splitlines():
+        row = re.fullmatch(r" +(\d+) +\S+ +(\w+)", line)
+        if not row:
+            raise ReportError(f"synth_stat.txt: unparsed line '{line.strip()}'")
+        types[row.group(2)] = int(row.group(1))
+    cells = int(table.group(1))
+    if sum(types.values()) != cells:
+        raise ReportError("synth_stat.txt: the cell types do not add up to the cell count")
+    return cells, float(table.group(3)), types
 
 
-def print_cells(reports):
-    total, area, types = read_cells(reports)
-    flops = sum(n for name, n in types.items() if re.match(r"(ASYNC_)?DFF", name))
-    latches = sum(n for name, n in types.items() if re.match(r"D[HL]L", name))
-    macros = {name: n for name, n in types.items() if name.startswith("fake")}
-
-    section("Cells")
-    rows = [
-        ["Cells", total],
-        ["Flops", flops],
-        ["Latches", latches],
-        ["Macros", sum(macros.values())],
-        ["Area (um2)", f"{area:.0f}"],
-    ]
-    print(table(["Item", "Count"], rows, "lr"))
-    if macros:
-        print()
-        print(table(["Macro", "Count"], sorted(macros.items()), "lr"))
-
-
-# -----------------------------------------------------------------------------
-# Logical and macro bits of one context
-# -----------------------------------------------------------------------------
-def parse_value(text):
-    match = re.match(r"^\d*'[sS]?([dhb])([0-9a-fA-F_]+)$", text)
-    if not match:
-        return int(text)
-    base = {"d": 10, "h": 16, "b": 2}[match.group(1)]
-    return int(match.group(2).replace("_", ""), base)
-
-
-def collect_bodies(node, bodies):
-    if isinstance(node, list):
-        for item in node:
-            collect_bodies(item, bodies)
-    elif isinstance(node, dict):
-        if node.get("kind") == "InstanceBody":
-            bodies[node["addr"]] = node
-        for value in node.values():
-            collect_bodies(value, bodies)
-
-
-# Instances with equal parameters share one body, which slang writes in full
-# once and then names by its address.
-def find_rams(node, path, rams, bodies):
-    if isinstance(node, list):
-        for item in node:
-            find_rams(item, path, rams, bodies)
-        return
-    if not isinstance(node, dict) or node.get("isUninstantiated"):
-        return
-    kind = node.get("kind")
-    members = node.get("members", [])
-    if kind == "Instance":
-        body = node.get("body", {})
-        if isinstance(body, str):
-            body = bodies[int(body.split()[0])]
-        if body.get("name") == "qld_ram_sp":
-            params = {m["name"]: m.get("value") for m in body.get("members", [])
-                      if m.get("kind") == "Parameter"}
-            rams.append((".".join(path + [node["name"]]), parse_value(params["WORDS"]),
-                         parse_value(params["WIDTH"])))
-        else:
-            find_rams(body.get("members", []), path + [node["name"]], rams, bodies)
-    elif kind == "GenerateBlockArray":
-        blocks = [m for m in members if m.get("kind") == "GenerateBlock"]
-        for index, block in enumerate(blocks):
-            find_rams(block.get("members", []), path + [f"{node['name']}[{index}]"], rams,
-                      bodies)
-    elif kind == "GenerateBlock":
-        find_rams(members, path + [node["name"]], rams, bodies)
-    else:
-        find_rams(members, path, rams, bodies)
-
-
-def read_macros(netlist):
-    macros = []
-    pattern = re.compile(r"^\s*(fake\w+?_(\d+)x(\d+))\s+\\?(\S+)\s*\(")
-    with open(need(netlist)) as handle:
-        for line in handle:
-            if "fake" not in line:
-                continue
-            match = pattern.match(line)
-            if match:
-                bits = int(match.group(2)) * int(match.group(3))
-                macros.append((match.group(4), match.group(1), bits))
-    return macros
-
-
-def print_context_bits(work, build, results):
-    tree = json.loads(need(work / build / "ctxmem.json").read_text())
-    bodies = {}
-    collect_bodies(tree, bodies)
-    rams = []
-    find_rams(tree.get("body", {}).get("members", []), [], rams, bodies)
-    if not rams:
-        raise ReportError("no qld_ram_sp instance found in the context memory")
-    macros = read_macros(results / "1_2_yosys.v")
-
-    groups = {}
-    for path, words, width in rams:
-        name = path.split(".")[-1]
-        match = re.match(r"u_(\w+?)_ram$", name)
-        kind = match.group(1) if match else name
-        prefix = f"{CTX_SCOPE}.{path}."
-        used = [(cell, bits) for inst, cell, bits in macros if inst.startswith(prefix)]
-        group = groups.setdefault(kind, {"count": 0, "shape": set(), "logical": 0,
-                                         "macros": {}, "macro_bits": 0, "flop_bits": 0})
-        group["count"] += 1
-        group["shape"].add(f"{words} x {width}")
-        group["logical"] += words * width
-        if used:
-            for cell, bits in used:
-                group["macros"][cell] = group["macros"].get(cell, 0) + 1
-                group["macro_bits"] += bits
-        else:
-            group["flop_bits"] += words * width
-
-    section(f"RAM bits of one context ({CTX_SCOPE})")
-    rows = []
-    for kind in sorted(groups):
-        group = groups[kind]
-        cells = ", ".join(f"{n} {cell}" for cell, n in sorted(group["macros"].items()))
-        rows.append([kind, group["count"], " / ".join(sorted(group["shape"])),
-                     group["logical"], group["macro_bits"], group["flop_bits"], cells or "flops"])
-    rows.append(["total", sum(g["count"] for g in groups.values()), "",
-                 sum(g["logical"] for g in groups.values()),
-                 sum(g["macro_bits"] for g in groups.values()),
-                 sum(g["flop_bits"] for g in groups.values()), ""])
-    print(table(["RAM", "Arrays", "Words x bits", "Logical bits", "Macro bits", "Flop bits",
-                 "Cells"], rows, "lrlrrrl"))
-
-
-# -----------------------------------------------------------------------------
-# Timing
-# -----------------------------------------------------------------------------
-def read_timing(reports, stage):
+def read_timing(run, stage):
+    name = f"qld_timing_{stage}.txt"
     figures = {}
-    for line in need(reports / f"qld_timing_{stage}.txt").read_text().splitlines():
+    for line in read(run.reports / name).splitlines():
         words = line.split()
-        if len(words) == 4 and words[0] == "slack":
+        if len(words) == 4 and words[0] == "slack" and words[1] in CORNERS and words[2] in CHECKS:
             figures[(words[1], words[2])] = float(words[3])
-        elif len(words) == 3:
+        elif len(words) == 3 and words[0] in ["violations", "nets"] and words[2].isdigit():
             figures[(words[0], words[1])] = int(words[2])
+        else:
+            raise ReportError(f"{name}: unparsed line '{line}'")
+    needed = [(corner, check) for corner in CORNERS for check in CHECKS]
+    needed += [("violations", check) for check in CHECKS]
+    needed += [("nets", "routed"), ("nets", "open")] if stage == "final" else []
+    for key in needed:
+        if key not in figures:
+            raise ReportError(f"{name} has no line for {' '.join(key)}")
     return figures
 
 
-def endpoint_group(name):
-    name = re.sub(r"/\w+$", "", name)
-    name = re.sub(r"\$_[A-Z0-9_]+_$", "", name)
-    name = re.sub(r"\$\w+$", "", name)
-    return re.sub(r"\[\d+\]", "[*]", name)
-
-
-def read_paths(path):
-    data = json.loads(need(path).read_text())
-    if "checks" not in data:
-        raise ReportError(f"{path} has no checks")
-    return data["checks"]
-
-
-def print_paths(title, checks):
-    checks = sorted(checks, key=lambda check: check["slack"])
-    buses = {}
-    for check in checks:
-        key = (check["path_group"], endpoint_group(check["startpoint"]),
-               endpoint_group(check["endpoint"]))
-        if key not in buses:
-            buses[key] = {"check": check, "count": 0, "failing": 0}
-        buses[key]["count"] += 1
-        buses[key]["failing"] += check["slack"] < 0
-
-    # One row per start and end bus, so one wide register does not fill the table
-    rows = []
-    for (group, start, end), bus in list(buses.items())[:PATHS_SHOWN]:
-        check = bus["check"]
-        rows.append([group, check["startpoint"], check["endpoint"],
-                     f"{check['slack'] * 1e12:.1f}"])
-    print()
-    print(title)
-    print(table(["Group", "Startpoint", "Endpoint", "Slack (ps)"], rows, "lllr"))
-
-    failing = [(key, bus) for key, bus in buses.items() if bus["failing"]]
-    if not failing:
-        return
-    rows = [[start, end, bus["failing"], f"{bus['check']['slack'] * 1e12:.1f}"]
-            for (group, start, end), bus in failing]
-    print()
-    print(f"Failing endpoints by bus ({sum(bus['failing'] for _, bus in failing)} reported)")
-    print(table(["Startpoint", "Endpoint", "Endpoints", "Worst (ps)"], rows, "llrr"))
-
-
-def print_timing(reports, stage):
-    figures = read_timing(reports, stage)
-    scenes = ["WC"] if stage == "synth" else ["WC", "BC"]
-    checks = ["setup"] if stage == "synth" else ["setup", "hold"]
-    rows = []
-    for scene in scenes:
-        for check in checks:
-            if (scene, check) not in figures:
-                raise ReportError(f"no {check} slack at {scene}")
-            rows.append([scene, check, f"{figures[(scene, check)]:.1f}"])
-
-    section("Timing")
-    print(table(["Corner", "Check", "Worst slack (ps)"], rows, "llr"))
-    print_paths("Worst setup paths at WC", read_paths(reports / f"qld_paths_{stage}.json"))
-    if stage != "synth":
-        print_paths("Worst hold paths at BC", read_paths(reports / f"qld_hold_{stage}.json"))
-    return figures
-
-
-# -----------------------------------------------------------------------------
-# Routing
-# -----------------------------------------------------------------------------
-def read_routing(logs, figures):
-    metrics = json.loads(need(logs / "5_2_route.json").read_text())
+def read_drc(run):
+    metrics = json.loads(read(run.logs / "5_2_route.json"))
     if DRC_METRIC not in metrics:
         raise ReportError(f"5_2_route.json has no {DRC_METRIC}")
-    for key in [("nets", "routed"), ("nets", "open")]:
-        if key not in figures:
-            raise ReportError(f"no count of {key[1]} nets")
-    return {"routed": figures[("nets", "routed")], "open": figures[("nets", "open")],
-            "drc": int(metrics[DRC_METRIC])}
+    return int(metrics[DRC_METRIC])
 
 
-def print_routing(routing):
-    section("Routing")
-    rows = [
-        ["Routed nets", routing["routed"]],
-        ["Unrouted nets", routing["open"]],
-        ["Router DRC violations", routing["drc"]],
-    ]
-    print(table(["Item", "Count"], rows, "lr"))
+def read_steps(run, stage):
+    steps = []
+    for log in sorted(run.logs.glob("1_*.log" if stage == "synth" else "[1-6]_*.log")):
+        found = ELAPSED.findall(log.read_text(errors="replace"))
+        if not found:
+            raise ReportError(f"{log.name} has no elapsed time")
+        seconds = sum(sum(float(part) * 60 ** i for i, part in enumerate(reversed(text.split(":"))))
+                      for text, _ in found)
+        steps.append([log.stem, round(seconds), round(max(int(kb) for _, kb in found) / 1024)])
+    if not steps:
+        raise ReportError(f"no step logs in {run.logs}")
+    return steps
 
 
-# -----------------------------------------------------------------------------
-# Sign-off criteria
-# -----------------------------------------------------------------------------
-def failures(figures, routing):
-    found = []
-    if routing["routed"] == 0:
+def failures(timing, drc):
+    found = [f"negative {check} slack at {corner}" for corner in CORNERS for check in CHECKS
+             if timing[(corner, check)] < 0]
+    if timing[("nets", "routed")] == 0:
         found.append("no routed net")
-    if routing["open"]:
-        found.append(f"{routing['open']} unrouted nets")
-    if routing["drc"]:
-        found.append(f"{routing['drc']} router DRC violations")
-    for scene in ["WC", "BC"]:
-        for check in ["setup", "hold"]:
-            if figures[(scene, check)] < 0:
-                found.append(f"negative {check} slack at {scene}")
+    if timing[("nets", "open")]:
+        found.append(f"{timing[('nets', 'open')]} unrouted nets")
+    if drc:
+        found.append(f"{drc} router DRC violations")
     return found
 
 
 # -----------------------------------------------------------------------------
-# Run time and memory
+# RAM bits of one context
 # -----------------------------------------------------------------------------
-def seconds(text):
-    value = 0.0
-    for part in text.split(":"):
-        value = value * 60 + float(part)
-    return value
+# Instances with equal parameters share one body, which slang writes in full
+# once and then names by its address.
+def find_rams(node, bodies, rams):
+    if isinstance(node, list):
+        for item in node:
+            find_rams(item, bodies, rams)
+        return
+    if not isinstance(node, dict) or node.get("isUninstantiated"):
+        return
+    if node.get("kind") == "Instance":
+        body = node["body"]
+        body = bodies[int(body.split()[0])] if isinstance(body, str) else body
+        if body["name"] == "qld_ram_sp":
+            params = {member["name"]: int(re.sub(r"^\d+'d", "", member["value"]))
+                      for member in body["members"] if member.get("name") in ["WORDS", "WIDTH"]}
+            rams.append((node["name"], params["WORDS"] * params["WIDTH"]))
+            return
+        node = body
+    for value in node.values():
+        find_rams(value, bodies, rams)
 
 
-def print_runs(logs, stage):
+def show_context_bits(work, build, run):
+    tree = json.loads(read(work / build / "ctxmem.json"))
+    bodies = {}
+    stack = [tree]
+    while stack:
+        node = stack.pop()
+        if isinstance(node, dict) and node.get("kind") == "InstanceBody":
+            bodies[node["addr"]] = node
+        stack.extend(node.values() if isinstance(node, dict) else
+                     node if isinstance(node, list) else [])
+    rams = []
+    find_rams(tree, bodies, rams)
+
+    groups = {}
+    for name, bits in rams:
+        group = groups.setdefault(re.sub(r"^u_|_ram$", "", name), [0, 0, 0, {}])
+        group[0] += 1
+        group[1] += bits
+    macro = re.compile(r"^\s*(fakeram7_(\d+)x(\d+))\s+\\?g_ctx\[0\]\.u_ctxmem\.\S*?u_(\w+?)_ram\.")
+    for line in read(run.results / "1_2_yosys.v").splitlines():
+        found = macro.match(line)
+        if found:
+            if found.group(4) not in groups:
+                raise ReportError(f"macro of an unknown RAM: {line.strip()}")
+            group = groups[found.group(4)]
+            group[2] += int(found.group(2)) * int(found.group(3))
+            group[3][found.group(1)] = group[3].get(found.group(1), 0) + 1
+    if not rams:
+        raise ReportError("no qld_ram_sp instance in the context memory")
+
+    rows = [["RAM", "Arrays", "Logical bits", "Macro bits", "Macros"]]
+    for kind, (arrays, logical, macro_bits, macros) in sorted(groups.items()):
+        rows.append([kind, arrays, logical, macro_bits,
+                     ", ".join(f"{n} {cell}" for cell, n in sorted(macros.items())) or "flops"])
+    rows.append(["total", len(rams), sum(g[1] for g in groups.values()),
+                 sum(g[2] for g in groups.values()), ""])
+    show("RAM bits of one context", rows)
+
+
+# -----------------------------------------------------------------------------
+# Printing
+# -----------------------------------------------------------------------------
+def show_paths(title, path):
+    checks = json.loads(read(path))
+    if "checks" not in checks:
+        raise ReportError(f"{path.name} has no checks")
+    rows = [["Startpoint", "Endpoint", "Slack (ps)"]]
+    seen = set()
+    for check in sorted(checks["checks"], key=lambda check: check["slack"]):
+        # One row per pair of buses, so one wide register does not fill the table
+        bus = tuple(re.sub(r"\[\d+\]", "[*]", check[end]) for end in ["startpoint", "endpoint"])
+        if bus not in seen and len(rows) <= PATHS_SHOWN:
+            seen.add(bus)
+            rows.append([check["startpoint"], check["endpoint"], f"{check['slack'] * 1e12:.1f}"])
+    show(title, rows)
+
+
+def show_run(work, build, unit, stage):
+    run = Run(work, build, unit)
+    cells, area, types = read_cells(run)
+    timing = read_timing(run, stage)
+    steps = read_steps(run, stage)
+    drc = read_drc(run) if stage == "final" else None
+
+    flops = sum(n for name, n in types.items() if re.match(r"(ASYNC_)?DFF", name))
+    latches = sum(n for name, n in types.items() if re.match(r"D[HL]L", name))
+    macros = {name: n for name, n in types.items() if name.startswith("fake")}
+    print(f"{unit}, build {build}, {'synthesis' if stage == 'synth' else 'layout'}")
+    show("Cells", [["Cells", cells], ["Flops", flops], ["Latches", latches],
+                   ["Macros", sum(macros.values())], ["Area (um2)", round(area)]] +
+         [[name, n] for name, n in sorted(macros.items())])
+    if stage == "synth" and unit == "qld_top":
+        show_context_bits(work, build, run)
+
+    rows = [["Corner", "Check", "Worst slack (ps)"]]
+    rows += [[corner, check, f"{timing[(corner, check)]:.1f}"] for corner in CORNERS
+             for check in CHECKS if stage == "final" or (corner, check) == ("WC", "setup")]
+    rows += [["all", f"{check} violations", timing[("violations", check)]] for check in CHECKS
+             if stage == "final" or check == "setup"]
+    show("Timing", rows)
+    show_paths("Worst setup paths at WC", run.reports / f"qld_paths_{stage}.json")
+    if stage == "final":
+        show_paths("Worst hold paths at BC", run.reports / f"qld_hold_{stage}.json")
+        show("Routing", [["Routed nets", timing[("nets", "routed")]],
+                         ["Unrouted nets", timing[("nets", "open")]],
+                         ["Router DRC violations", drc]])
+    show("Run time", [["Step", "Elapsed (s)", "Peak memory (MB)"]] + steps +
+         [["total", sum(step[1] for step in steps), max(step[2] for step in steps)]])
     if stage == "synth":
-        steps = ["1_1_yosys_canonicalize", "1_2_yosys", "1_synth"]
-    else:
-        steps = [log.stem for log in sorted(logs.glob("[2-6]_*.log"))]
-    rows = []
-    pattern = re.compile(r"Elapsed time: ([\d:.]+)\[h:\]min:sec\..*Peak memory: (\d+)KB")
-    for step in steps:
-        for line in need(logs / f"{step}.log").read_text(errors="replace").splitlines():
-            match = pattern.search(line)
-            if match:
-                rows.append([step, f"{seconds(match.group(1)):.0f}",
-                             f"{int(match.group(2)) / 1024:.0f}"])
-    if not rows:
-        raise ReportError(f"no step logs in {logs}")
-    rows.append(["total", f"{sum(float(row[1]) for row in rows):.0f}",
-                 f"{max(float(row[2]) for row in rows):.0f}"])
+        return []
 
-    section("Run time")
-    print(table(["Step", "Elapsed (s)", "Peak memory (MB)"], rows, "lrr"))
+    found = failures(timing, drc)
+    print("\nSign-off: " + ("pass" if not found else "fail, " + ", ".join(found)))
+    return found
 
 
-# -----------------------------------------------------------------------------
-# Summary of the unit layouts
-# -----------------------------------------------------------------------------
-def variant(build, unit):
-    return build if unit == TOP else f"{build}-{unit.removeprefix('qld_')}"
-
-
-def print_summary(work, build, units):
-    rows = []
+def show_summary(work, build, units):
+    rows = [["Unit", "Build", "Cells", "Routed", "Unrouted", "DRC", "WC setup", "WC hold",
+             "BC setup", "BC hold", "Minutes", "Peak MB", "Result"]]
     errors = []
-    for unit in units:
-        name = variant(build, unit)
-        reports = work / "reports" / PLATFORM / DESIGN / name
-        logs = work / "logs" / PLATFORM / DESIGN / name
+    for entry in units:
+        unit, _, unit_build = entry.partition(":")
+        run = Run(work, unit_build or build, unit)
         try:
-            total, _, _ = read_cells(reports)
-            figures = read_timing(reports, "final")
-            for scene in ["WC", "BC"]:
-                for check in ["setup", "hold"]:
-                    if (scene, check) not in figures:
-                        raise ReportError(f"no {check} slack at {scene}")
-            routing = read_routing(logs, figures)
+            cells = read_cells(run)[0]
+            timing = read_timing(run, "final")
+            drc = read_drc(run)
+            steps = read_steps(run, "final")
         except (ReportError, KeyError, ValueError) as error:
             errors.append(f"{unit}: {error}")
-            rows.append([unit] + ["-"] * 8 + ["missing"])
+            rows.append([unit, run.build] + ["-"] * 10 + ["missing"])
             continue
-        found = failures(figures, routing)
-        errors.extend(f"{unit}: {text}" for text in found)
-        rows.append([unit, total, routing["routed"], routing["open"], routing["drc"]] +
-                    [f"{figures[key]:.1f}" for key in
-                     [("WC", "setup"), ("WC", "hold"), ("BC", "setup"), ("BC", "hold")]] +
-                    ["fail" if found else "pass"])
-
-    section(f"Unit layouts, build {build}")
-    print(table(["Unit", "Cells", "Routed", "Unrouted", "DRC", "WC setup", "WC hold",
-                 "BC setup", "BC hold", "Result"], rows, "lrrrrrrrrl"))
-    print()
-    print("Slack in ps. Cells are counted after synthesis.")
-    for error in errors:
-        print(f"error: {error}", file=sys.stderr)
-    return 1 if errors else 0
+        found = failures(timing, drc)
+        errors += [f"{unit}: {text}" for text in found]
+        rows.append([unit, run.build, cells, timing[("nets", "routed")],
+                     timing[("nets", "open")], drc] +
+                    [f"{timing[(corner, check)]:.1f}" for corner in CORNERS for check in CHECKS] +
+                    [round(sum(step[1] for step in steps) / 60), max(step[2] for step in steps),
+                     "fail" if found else "pass"])
+    show("Unit layouts (slack in ps, cells after synthesis)", rows)
+    return errors
 
 
 # -----------------------------------------------------------------------------
@@ -406,45 +271,24 @@ def main():
     parser = argparse.ArgumentParser(description="Print the figures of an OpenROAD flow run")
     parser.add_argument("--work", type=Path, required=True, help="flow WORK_HOME")
     parser.add_argument("--build", required=True, help="build name from dv/builds.mk")
-    parser.add_argument("--unit", default=TOP, help="design laid out, qld_top or one unit")
+    parser.add_argument("--unit", default="qld_top", help="design laid out, qld_top or one unit")
     parser.add_argument("--stage", choices=["synth", "final"])
-    parser.add_argument("--summary", nargs="+", metavar="UNIT",
+    parser.add_argument("--summary", nargs="+", metavar="UNIT[:BUILD]",
                         help="one line per unit layout instead of one run")
     args = parser.parse_args()
-
-    if args.summary:
-        return print_summary(args.work, args.build, args.summary)
-    if not args.stage:
+    if not args.summary and not args.stage:
         parser.error("--stage or --summary is required")
 
-    name = variant(args.build, args.unit)
-    reports = args.work / "reports" / PLATFORM / DESIGN / name
-    results = args.work / "results" / PLATFORM / DESIGN / name
-    logs = args.work / "logs" / PLATFORM / DESIGN / name
-
-    print(f"{args.unit}, build {args.build}, {'synthesis' if args.stage == 'synth' else 'layout'}")
     try:
-        if args.stage == "synth":
-            print_cells(reports)
-            if args.unit == TOP:
-                print_context_bits(args.work, args.build, results)
-            print_timing(reports, "synth")
-            print_runs(logs, args.stage)
-            return 0
-
-        print_cells(reports)
-        figures = print_timing(reports, "final")
-        routing = read_routing(logs, figures)
-        print_routing(routing)
-        print_runs(logs, args.stage)
+        if args.summary:
+            errors = show_summary(args.work, args.build, args.summary)
+        else:
+            errors = show_run(args.work, args.build, args.unit, args.stage)
     except (ReportError, KeyError, ValueError) as error:
+        errors = [str(error)]
+    for error in errors:
         print(f"error: {error}", file=sys.stderr)
-        return 1
-
-    found = failures(figures, routing)
-    section("Sign-off")
-    print("pass" if not found else "fail: " + ", ".join(found))
-    return 1 if found else 0
+    return 1 if errors else 0
 
 
 if __name__ == "__main__":
