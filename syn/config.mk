@@ -14,10 +14,11 @@ ifneq ($(words $(QLD_PARAMS)),5)
   $(error unknown build '$(QLD_BUILD)' in dv/builds.mk)
 endif
 
-# The layout build puts its sign and hard-decision RAMs into macros, as at
+# The layout builds put their sign and hard-decision RAMs into macros, as at
 # full size, where every context RAM is over the 4,096-bit limit.
-QLD_FLOP_BITS_layout := 1024
-QLD_FLOP_BITS        := $(or $(QLD_FLOP_BITS_$(QLD_BUILD)),4096)
+QLD_FLOP_BITS_layout       := 1024
+QLD_FLOP_BITS_layout_rows4 := 1024
+QLD_FLOP_BITS              := $(or $(QLD_FLOP_BITS_$(QLD_BUILD)),4096)
 
 # A unit is laid out alone under its own name. slang ignores a parameter that
 # the unit does not have, so every unit gets the whole list, which includes
@@ -84,14 +85,6 @@ export GDS_ALLOW_EMPTY      = fake.*
 # -----------------------------------------------------------------------------
 export CORE_UTILIZATION     = 40
 export CORE_ASPECT_RATIO    = 1
-
-# The code tables of qld_seq are 50 small macros, whose halos fill most of a
-# core sized at 40 %. The macros then sit halo to halo, and a clock buffer
-# among them finds no row within reach of detailed placement, so qld_seq
-# gets a larger core.
-ifeq ($(QLD_UNIT),qld_seq)
-  export CORE_UTILIZATION   = 25
-endif
 export CORE_MARGIN          = 2
 export PLACE_DENSITY        = 0.55
 export MACRO_PLACE_HALO     = 2 2

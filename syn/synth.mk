@@ -13,6 +13,11 @@ PNR_UNITS  := qld_cnu qld_vnu qld_sched qld_intake qld_ctxmem qld_perm qld_seq q
 PNR_RUNS   := $(patsubst qld_%,pnr-%,$(PNR_UNITS))
 SYN_UNIT_RUNS := $(patsubst qld_%,synth-%,$(PNR_UNITS))
 
+# qld_cnu is laid out at MAX_ROWS 4, because at MAX_ROWS 8 it is about 72,000
+# cells and its detailed route needs more memory than the machine has.
+PNR_BUILD_qld_cnu ?= layout_rows4
+pnr_build          = $(or $(PNR_BUILD_$(1)),layout)
+
 # The flow runs as a make of its own. MAKEFLAGS is cleared so that the options
 # of this make (jobs, variables) do not leak into it.
 syn_flow = MAKEFLAGS= TMPDIR=/tmp nice make -f $(FLOW_HOME)/Makefile \
@@ -122,17 +127,19 @@ $(SYN_UNIT_RUNS): synth-%: syn-check $(SYN_HOME)/timing.tcl
 # run in parallel (make -j2 pnr). A unit fails unless it routed clean and met
 # setup and hold at both corners.
 $(PNR_RUNS): pnr-%: syn-check $(SYN_HOME)/timing.tcl
-	@mkdir -p $(SYN_HOME)/layout-$*
-	$(call syn_flow,layout,qld_$*) finish
-	$(call syn_flow,layout,qld_$*) run RUN_SCRIPT=$(SYN_HOME)/timing.tcl QLD_STAGE=final RUN_LOG_NAME_STEM=qld_timing_final
-	set -o pipefail; $(SYN_REPORT) --build layout --unit qld_$* --stage final | \
-	  tee $(SYN_HOME)/layout-$*/pnr_report.txt
+	@mkdir -p $(SYN_HOME)/$(call pnr_build,qld_$*)-$*
+	$(call syn_flow,$(call pnr_build,qld_$*),qld_$*) finish
+	$(call syn_flow,$(call pnr_build,qld_$*),qld_$*) run RUN_SCRIPT=$(SYN_HOME)/timing.tcl \
+	  QLD_STAGE=final RUN_LOG_NAME_STEM=qld_timing_final
+	set -o pipefail; $(SYN_REPORT) --build $(call pnr_build,qld_$*) --unit qld_$* --stage final | \
+	  tee $(SYN_HOME)/$(call pnr_build,qld_$*)-$*/pnr_report.txt
 
 # The summary is printed even when a unit fails, and then fails too
 pnr: syn-check $(SYN_HOME)/timing.tcl
 	status=0; \
 	$(MAKE) --no-print-directory -k $(PNR_RUNS) gls || status=1; \
-	set -o pipefail; $(SYN_REPORT) --build layout --summary $(PNR_UNITS) | \
+	set -o pipefail; $(SYN_REPORT) --build layout \
+	  --summary $(foreach unit,$(PNR_UNITS),$(unit):$(call pnr_build,$(unit))) | \
 	  tee $(SYN_HOME)/pnr_summary.txt || status=1; \
 	exit $$status
 
