@@ -47,6 +47,8 @@ module intake_bench
   localparam logic [15:0] A_BUCKET_LEVEL = 16'h002C;
   localparam logic [15:0] A_STALL_PASSES = 16'h0030;
   localparam logic [15:0] A_LOAD_TIMEOUT = 16'h0034;
+  localparam logic [15:0] A_SCHED_CTRL = 16'h0038;
+  localparam logic [15:0] A_SCHED_STATUS = 16'h003C;
   localparam logic [15:0] A_ABORT = 16'h0040;
   localparam logic [15:0] A_ABORT_STATUS = 16'h0044;
   localparam logic [15:0] A_QUEUE_CFG = 16'h0100;
@@ -105,6 +107,7 @@ module intake_bench
   logic        [NUM_QUEUES-1:0][     PERF_W-1:0]            charged;
   logic        [NUM_QUEUES-1:0][  DEFICIT_W-1:0]            deficit;
   logic        [   TOKEN_W+1:0]                             tokens;
+  logic                                                     reserve_effect;
   logic                                                     stray;
   logic                                                     load_end_valid;
   reason_e                                                  load_end_reason;
@@ -162,6 +165,7 @@ module intake_bench
       .charged_i        (charged),
       .deficit_i        (deficit),
       .tokens_i         (tokens),
+      .reserve_effect_i (reserve_effect),
       .stray_i          (stray),
       .load_end_valid_i (load_end_valid),
       .load_end_reason_i(load_end_reason),
@@ -311,6 +315,7 @@ module intake_bench
     m_sched              = '0;
     m_sched.quantum      = QUANTUM_RESET;
     m_sched.load_timeout = TIMEOUT_RESET;
+    m_sched.reserve      = 1'b1;
     m_err                = '0;
     m_irq_enable         = '0;
     m_irq                = 1'b0;
@@ -356,6 +361,8 @@ module intake_bench
     R_BUCKET_LEVEL,
     R_STALL_PASSES,
     R_LOAD_TIMEOUT,
+    R_SCHED_CTRL,
+    R_SCHED_STATUS,
     R_ABORT,
     R_ABORT_STATUS,
     R_QUEUE_CFG,
@@ -406,6 +413,8 @@ module intake_bench
       'h002C:  found.name = R_BUCKET_LEVEL;
       'h0030:  found.name = R_STALL_PASSES;
       'h0034:  found.name = R_LOAD_TIMEOUT;
+      'h0038:  found.name = R_SCHED_CTRL;
+      'h003C:  found.name = R_SCHED_STATUS;
       'h0040:  found.name = R_ABORT;
       'h0044:  found.name = R_ABORT_STATUS;
       'h0800:  found.name = R_PERF_CTRL;
@@ -448,8 +457,9 @@ module intake_bench
   endfunction
 
   function automatic bit read_only(name_e name);
-    return name inside {R_ID, R_BUILD, R_CTX_BUSY, R_STRAY_COUNT, R_BUCKET_LEVEL, R_ABORT_STATUS,
-                        R_QUEUE_LEVEL, R_PERF_COUNT, R_PERF_CHARGED, R_QUEUE_DEFICIT};
+    return name inside {R_ID, R_BUILD, R_CTX_BUSY, R_STRAY_COUNT, R_BUCKET_LEVEL, R_SCHED_STATUS,
+                        R_ABORT_STATUS, R_QUEUE_LEVEL, R_PERF_COUNT, R_PERF_CHARGED,
+                        R_QUEUE_DEFICIT};
   endfunction
 
   function automatic logic [31:0] table_word(slot_entry_t entry, int word);
@@ -553,6 +563,8 @@ module intake_bench
       R_BUCKET_LEVEL:  value = 32'($signed(tokens));
       R_STALL_PASSES:  value = 32'(m_sched.stall_passes);
       R_LOAD_TIMEOUT:  value = 32'(m_sched.load_timeout);
+      R_SCHED_CTRL:    value = 32'(m_sched.reserve);
+      R_SCHED_STATUS:  value = 32'(reserve_effect);
       R_ABORT:         value = '0;
       R_ABORT_STATUS: begin
         for (int q = 0; q < int'(NUM_QUEUES); q++) value[q] = m_abort_wait[q] != 0;
@@ -601,6 +613,7 @@ module intake_bench
       R_BUCKET_DEPTH: m_sched.bucket_depth = data[15:0];
       R_STALL_PASSES: m_sched.stall_passes = data[7:0];
       R_LOAD_TIMEOUT: m_sched.load_timeout = data[19:0];
+      R_SCHED_CTRL:   m_sched.reserve = data[0];
       R_ABORT: begin
         m_abort_next  = 1'b1;
         m_abort_queue = data[3:0];
@@ -747,7 +760,12 @@ module intake_bench
       return A_CODE_TABLE + 16'('h4000 * k) + 16'(32 * s) + 16'(4 * below(chance(85) ? 5 : 8));
     end else if (pick < 72) begin
       data = value;
-      return chance(50) ? A_STALL_PASSES : A_LOAD_TIMEOUT;
+      case (below(4))
+        0: return A_STALL_PASSES;
+        1: return A_LOAD_TIMEOUT;
+        2: return A_SCHED_CTRL;
+        default: return A_SCHED_STATUS;
+      endcase
     end else if (pick < 76) begin
       data = value & 32'h3;
       return A_PERF_CTRL + (chance(50) ? 16'(4 * below(10)) : 16'd0);
@@ -823,6 +841,7 @@ module intake_bench
     charged         = '0;
     deficit         = '0;
     tokens          = '0;
+    reserve_effect  = 1'b0;
     stray           = 1'b0;
     load_end_valid  = 1'b0;
     load_end_reason = REASON_NONE;
@@ -888,6 +907,7 @@ module intake_bench
       charged = {NUM_QUEUES{next_random()}};
       deficit = {NUM_QUEUES{next_random()}};
       tokens  = 18'(next_random());
+      reserve_effect = chance(50);
       for (int x = 0; x < int'(NUM_CTX); x++) ctx_info[x].state = ctx_state_e'(below(5));
     end
 
