@@ -1531,6 +1531,8 @@ module sched_bench
       if (take) begin
         check(!(s_version >= 0 && needed(s_version) && !kept_elsewhere(s_version, 1)), $sformatf(
               "take overwrites the only copy of version %0d in S", s_version));
+        check(!(b_complete && b_version == VOID_VERSION),
+              "take of the state of a chased pass that was given up");
         s_version     = b_complete ? b_version : VOID_VERSION;
         drain_version = s_version;
         drain_ctx     = int'(cb_tag.ctx);
