@@ -9,8 +9,8 @@ The plan was reviewed before design work by working concrete cases through it.
 Every fault that was shown with a failing case is listed in Table 1 with its
 fix and the test or run that covers it. Rows 11 to 15 come from a second
 reading of the plan, rows 16 to 19 from the review of any-row lanes, and rows
-20 to 24 from the review of held passes and context turns. A
-row whose cover is not yet built says so.
+20 to 24 from the review of held passes and context turns. Table 2 gives
+the result of each row's tests and runs.
 
 .. table:: Table 1. Review findings
 
@@ -131,3 +131,47 @@ row whose cover is not yet built says so.
         cycles against 1,680                                      (BUCKET_LEVEL is signed) and gives priority     asserted). The bulk share under a stream
                                                                   again only once it holds a pass                 of latency jobs is not measured
    ===  ==============================================  ========  ==============================================  ========================================
+
+.. table:: Table 2. Results of the tests and runs
+
+   ===  ================================================================================================
+   #    Result
+   ===  ================================================================================================
+   1    Passed, every job bit-exact (make test)
+   2    Passed, every job bit-exact and the ownership assertions on (make test)
+   3    Passed, nothing hung and every undisturbed job bit-exact (make test)
+   4    Passed (make test)
+   5    Passed, every job bit-exact (make test)
+   6    Met. make target-latency-hard and target-latency-soft 1,698 cycles at 8 iterations against
+        1,840, top-z64c3-latency-soft 1,684 at 8 against 1,840 (asserted)
+   7    Missed by arithmetic. The weight-1 queues of make target-share-team are off by 142.3% to 172.9%
+        (known issues, item 2)
+   8    Met. One context alone issues 91.7% (make target-util-one, budget 91.1%), two or more 97.5% to
+        100% (make target-util), and at least 94.1% in every window of every share scenario
+   9    make synth on the tree before the scheduler rework: 472,064 logical and 720,896 macro bits per
+        context
+   10   @PNR@
+   11   Passed (make test)
+   12   Passed (make test)
+   13   Passed. top-chase-pause issues 97.0% over the pause
+   14   Passed. top-latency-boundary 1,970 cycles at 10 iterations against 2,160
+   15   Passed, every job bit-exact (make test)
+   16   Passed, every job bit-exact (make test)
+   17   Passed, every job bit-exact (make test)
+   18   Stated in the interface specification (section 8.5). make target-latency meets the bound on the
+        default code
+   19   Passed, every job bit-exact. Issue rate with two or more contexts occupied 92.1% (top-latency-
+        interleave) and 91.8% (top-latency-interleave-soft)
+   20   Met. make target-latency-toggle 1,850 cycles at 9 iterations against 2,000, top-latency-toggle
+        1,695 at 8 against 1,840, with the status bit seen to rise and no bulk admission to the highest
+        context after the set
+   21   Every job of the team's run completes, and the longest wait for a context is 57,849 cycles (make
+        target-share-team). 4:2:1:1 on three bulk contexts misses, 27.1% (make target-share-four, known
+        issues, item 1)
+   22   Missed. make target-share-four 27.1%, top-share-four-reserve 25.9% (known issues, item 1)
+   23   Missed. The weight-1 queues of make target-share-four are off by 21.5% and 27.1% (known issues,
+        item 1)
+   24   Met. make target-latency-hard-shallow and target-latency-soft-shallow 1,698 cycles at 8
+        iterations against 1,840, top-latency-shallow 1,380 at 6 against 1,520. The bulk share under a
+        stream of latency jobs is not measured (known issues, item 7)
+   ===  ================================================================================================
