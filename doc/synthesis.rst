@@ -11,7 +11,9 @@ set-up, and every target in Table 1 uses both. Timing is checked at the slow
 (WC) and fast (BC) corners. The SDC gives every port a maximum delay of 30% of
 the period and a separate minimum delay (30 ps on inputs, 0 ps on outputs).
 qld_ram_sp maps every array over 4,096 bits to fakeram7 macros, and an array
-over its FLOP_BITS parameter as well when it has at least 32 words.
+over its FLOP_BITS parameter as well when it has at least 32 words. It takes
+the shape of least area including the placement halo, unless the instance
+names a shape with MACRO_WORDS and MACRO_BITS.
 
 Table 1 lists the targets.
 
@@ -26,8 +28,9 @@ Table 1 lists the targets.
                        synth-vnu), synthesis and timing before placement
    make synth-layout   qld_top at the layout build (Z = 16, two contexts, MAX_ROWS = 8)
                        with FLOP_BITS = 1,024, synthesis and timing before placement
-   make pnr            Every unit alone at the layout build, synthesis to detailed
-                       route, then make gls and a summary of all units
+   make pnr            Every unit alone at the layout build (qld_cnu at build
+                       layout_rows4), synthesis to detailed route, then make gls and
+                       a summary of all units
    make pnr-UNIT       One unit of make pnr (for example make pnr-cnu)
    make gls            The netlist of make synth-layout in Icarus, reset from X, after
                        make gls-top
@@ -36,12 +39,15 @@ Table 1 lists the targets.
    ==================  ==================================================================
 
 make pnr fails unless every unit has every net routed, no router DRC
-violation and no negative setup or hold slack at WC and BC. A report that is
-missing or lacks one of these figures fails the target too. The flow works in
-$(OBJ)/syn, where each unit's figures are written to
-layout-UNIT/pnr_report.txt and the summary to pnr_summary.txt. make pnr runs
-the units in turn, and make -j2 pnr runs two at a time. SYN_CORES sets the
-threads of each run (4 by default).
+violation and no negative setup or hold slack at WC and BC. syn/report.py
+reads these figures from the flow's own reports: the cell statistics of
+synthesis, the timing files that syn/synth.mk writes after the last stage, the
+DRC count in the metrics of detailed route, and the step logs for run time and
+memory. A report that is missing, lacks one of the figures or holds a line
+that cannot be read fails the target too. The flow works in $(OBJ)/syn, where
+each unit's figures are written to BUILD-UNIT/pnr_report.txt and the summary
+to pnr_summary.txt. make pnr runs the units in turn, and make -j2 pnr runs two
+at a time. SYN_CORES sets the threads of each run (4 by default).
 
 2. Layout Plan
 ==============
@@ -62,33 +68,45 @@ Table 5), and far beyond what routes in an hour here. make pnr therefore lays
 out the units one by one at the layout build, from the same config.mk and
 constraints.sdc. qld_top itself adds only the wiring between the units and a
 little glue logic, which are not laid out. Table 2 gives the cells of every
-unit after synthesis. qld_cnu was last synthesized alone at commit 44b9f2e,
-and every other unit at commit 4da5fa0.
+unit after synthesis, as the synthesis step of make pnr-UNIT reports them.
+Commits 4da5fa0, 040c81e and 07eeaed hold the same RTL, except that 07eeaed
+builds the code tables of qld_seq from other macros.
 
 .. table:: Table 2. Cells per unit at the layout build (synthesis step of make pnr-UNIT)
 
    ==========  ======  ========  =======  =============================================
    Unit        Cells   Macros    Commit   Main contents
    ==========  ======  ========  =======  =============================================
-   qld_cnu     47,344  none      44b9f2e  Banks F, B and S of 8 x 16 check states, row
+   qld_cnu     72,424  none      040c81e  Banks F, B and S of 8 x 16 check states, row
                                           and lane selects, c2v and accumulation
-   qld_vnu     28,639  none      4da5fa0  Posterior, v2c, five hold stages, flip count
-   qld_ctxmem  21,043  21        4da5fa0  Save RAM in flops, port muxes. Chan in 2
+   qld_cnu     44,874  none      07eeaed  The same at MAX_ROWS = 4 (build
+                                          layout_rows4), banks of 4 x 16 check states
+   qld_vnu     28,639  none      07eeaed  Posterior, v2c, five hold stages, flip count
+   qld_ctxmem  21,043  21        040c81e  Save RAM in flops, port muxes. Chan in 2
                                           fakeram7_128x64, sign and hd in 19
                                           fakeram7_64x21
    qld_sched   16,313  none      4da5fa0  Context table, fair-share arithmetic
                                           (qld_share)
    qld_intake  13,181  none      4da5fa0  Registers, descriptor FIFOs, LLR tables
-   qld_seq      8,825  50        4da5fa0  Slot issue. Two code tables of 296 x 134 bits
-                                          in 50 fakeram7_64x28
+   qld_seq      7,312  18        07eeaed  Slot issue. Two code tables of 296 x 134 bits
+                                          in 18 fakeram7_128x64
    qld_perm     8,041  none      4da5fa0  Four inverse and four forward rotators
    qld_llrmap   2,866  none      4da5fa0  Beat parser, soft-plane merge, LLR mapping
    qld_out      2,575  none      4da5fa0  Completion order, status records
    ==========  ======  ========  =======  =============================================
 
 qld_cnu is itself past 40,000 cells, because its working banks and their
-any-row selects grow with MAX_ROWS x Z. It is laid out at the layout build like
-the other units.
+any-row selects grow with MAX_ROWS x Z. At the layout build it has grown from
+47,344 cells (commit 44b9f2e) to 72,424 with any-row lanes, holds and abort.
+A layout of about 60,000 cells needs about 18 GB on ASAP7, which the shared
+machine cannot give beside the other runs, so the run at MAX_ROWS = 8 was
+stopped after synthesis. make pnr-cnu therefore lays out qld_cnu at build
+layout_rows4 of dv/builds.mk, which is the layout build with MAX_ROWS = 4, and
+syn/config.mk gives that build the same FLOP_BITS of 1,024. The banks then
+hold 4 x 16 check states and the row selects are 4 to 1, so the layout shows
+the structure of the unit but not its size at MAX_ROWS = 8. The build passes
+make lint-layout_rows4 and make elab-layout_rows4, but no simulation test runs
+at MAX_ROWS = 4.
 
 Timing of a unit alone depends on the SDC's port budget. The port delays are
 measured from the clock pin of one of the unit's own flops (-reference_pin),
@@ -99,11 +117,15 @@ the hold repair of the flow ran out of buffers on qld_vnu, qld_cnu and
 qld_ctxmem. Before clock tree synthesis the clock is ideal and the reference
 makes no difference.
 
-Every unit gets a core of 40% utilization, except qld_seq, which gets 25%.
-Its 50 code-table macros with their 2 um halos fill about two thirds of a core
-sized at 40%. The macro placer then set them halo to halo, and detailed
+Every unit gets a core of 40% utilization. The code tables of qld_seq name
+the fakeram7_128x64 shape, so each table of 296 x 134 bits takes nine macros
+in three rows of three. The wrapper's own choice by area would be 25
+fakeram7_64x28 a table, only 2% smaller with the 2 um halos counted but 39%
+smaller in macro area alone (3,762 against 6,192 um2 for both tables). At
+commit 4da5fa0 those 50 macros and their halos filled about two thirds of a
+core sized at 40%. The macro placer set them halo to halo, and detailed
 placement after clock tree synthesis found no free row within reach of one
-clock buffer among them (DPL-0036).
+clock buffer among them (DPL-0036), so qld_seq was laid out at 25%.
 
 The flow repairs hold to a margin of +30 ps rather than to zero, on the
 parasitics of global route. With a margin of zero, qld_seq routed clean but
@@ -177,116 +199,141 @@ table is looked up in two halves of 2,176 bits.
 3.2 Layout Build
 ----------------
 
-Table 5 gives two runs of make synth-layout. The first was made on the tree
-at commit 44b9f2e with this flow set-up and the FLOP_BITS parameter applied.
-The second was made on commit e804d9f, which adds any-row lanes, holds, soft
-loads, input checks, queue abort and the register periphery. The difference
-of 52,877 cells belongs to all of these together, because no run was made
-between them.
+Table 5 gives three runs of make synth-layout. The first was made on the
+tree at commit 44b9f2e with this flow set-up and the FLOP_BITS parameter
+applied. The second was made on commit e804d9f, which adds any-row lanes,
+holds, soft loads, input checks, queue abort and the register periphery. The
+difference of 52,877 cells belongs to all of these together, because no run
+was made between them. The third was made on commit f5d12f0, as part of make
+gls-top, with the code tables of qld_seq in fakeram7_128x64. It ran on a
+loaded machine beside four layouts, which explains its run time.
 
 .. table:: Table 5. Layout-build synthesis (make synth-layout)
 
-   ==========================================  ==================  ==================
-   Item                                        44b9f2e             e804d9f
-   ==========================================  ==================  ==================
-   Cells                                       128,576             181,453
-   Flops                                       22,712              29,790
-   Macros                                      12 fakeram7_128x64  4 fakeram7_128x64
-                                               38 fakeram7_64x21   38 fakeram7_64x21
-   Standard-cell and macro area                24,341 um2          32,824 um2
-   Worst setup slack at WC                     +587 ps             +469.7 ps
-   Run time and peak memory                    8 min, 0.6 GB       7 min, 0.9 GB
-   ==========================================  ==================  ==================
+   ============================  ==================  ==================  ==================
+   Item                          44b9f2e             e804d9f             f5d12f0
+   ============================  ==================  ==================  ==================
+   Cells                         128,576             181,453             180,001
+   Flops                         22,712              29,790              29,788
+   Macros                        12 fakeram7_128x64  4 fakeram7_128x64   22 fakeram7_128x64
+                                 38 fakeram7_64x21   38 fakeram7_64x21   38 fakeram7_64x21
+   Standard-cell and macro area  24,341 um2          32,824 um2          35,145 um2
+   Worst setup slack at WC       +587 ps             +469.7 ps           +434.1 ps
+   Run time and peak memory      8 min, 0.6 GB       7 min, 0.9 GB       42 min, 0.9 GB
+   ============================  ==================  ==================  ==================
 
-Both worst paths run from paddr_i to the register file of qld_intake.
+Every worst path runs from paddr_i to the register file of qld_intake.
 
 3.3 Unit Layouts
 ----------------
 
-Table 6 gives the unit layouts, each run alone through make pnr-UNIT with
-two threads, at most two units at a time. The Commit column names the tree
-that each row ran on. Commits 4da5fa0 and 76325d2 hold the same RTL, and
-76325d2 adds the larger core of qld_seq and the hold margin of section 2 to
-syn/config.mk. The rows of commit 44b9f2e come from the tree before any-row
-lanes, holds, soft loads and abort, and were not run again to the end. make
-pnr as a whole has not been run, and its summary has not been produced. Slack
-is in picoseconds, after detailed route with extracted parasitics.
+Table 6 gives the unit layouts on the present RTL, each run alone through
+make pnr-UNIT. The Commit column names the tree that each row ran on. Every
+unit but qld_seq has the same RTL at commits 4da5fa0, 76325d2, 040c81e and
+07eeaed, and qld_seq changed only its code-table macros at f5d12f0. 76325d2
+adds the hold margin of section 2 to syn/config.mk, and 07eeaed lays out
+qld_seq at 40% and qld_cnu at build layout_rows4. make pnr as a whole has not
+been run, and its summary has not been produced. Slack is in picoseconds,
+after detailed route with extracted parasitics.
 
 .. table:: Table 6. Unit layouts at the layout build (make pnr-UNIT)
 
-   ==========  =======  ============  ===========  ===  ========  =======  ========  =======
-   Unit        Commit   Reached       Routed nets  DRC  WC setup  WC hold  BC setup  BC hold
-   ==========  =======  ============  ===========  ===  ========  =======  ========  =======
-   qld_cnu     44b9f2e  Global route  -            -    +410.3    +10.4    +689.4    +15.7
-   qld_vnu     44b9f2e  Passed        16,581       0    +479.2    +10.3    +1033.5   +15.9
-   qld_sched   76325d2  Passed        19,472       0    +126.6    +36.8    +687.0    +30.6
-   qld_intake  4da5fa0  Passed        15,994       0    +291.4    +20.2    +736.6    +25.0
-   qld_ctxmem  44b9f2e  Passed        18,496       0    +567.1    +11.4    +729.6    +5.0
-   qld_perm    4da5fa0  Passed        10,888       0    +976.5    +0.5     +1276.6   +12.1
-   qld_seq     76325d2  Passed        12,662       0    +86.9     +52.1    +526.6    +6.0
-   qld_out     76325d2  Passed        3,234        0    +975.9    +43.6    +1287.2   +36.9
-   qld_llrmap  76325d2  Passed        3,835        0    +703.7    +42.6    +789.1    +30.3
-   ==========  =======  ============  ===========  ===  ========  =======  ========  =======
+   ==========  =======  ==============  ===========  ===  ========  =======  ========  =======
+   Unit        Commit   Reached         Routed nets  DRC  WC setup  WC hold  BC setup  BC hold
+   ==========  =======  ==============  ===========  ===  ========  =======  ========  =======
+   qld_cnu     07eeaed  Global route    -            -    -         -        -         -
+   qld_vnu     07eeaed  Global route    -            -    -         -        -         -
+   qld_sched   76325d2  Passed          19,472       0    +126.6    +36.8    +687.0    +30.6
+   qld_intake  4da5fa0  Passed          15,994       0    +291.4    +20.2    +736.6    +25.0
+   qld_ctxmem  040c81e  Detailed route  -            -    -         -        -         -
+   qld_perm    4da5fa0  Passed          10,888       0    +976.5    +0.5     +1276.6   +12.1
+   qld_seq     07eeaed  Detailed route  -            -    -         -        -         -
+   qld_out     76325d2  Passed          3,234        0    +975.9    +43.6    +1287.2   +36.9
+   qld_llrmap  76325d2  Passed          3,835        0    +703.7    +42.6    +789.1    +30.3
+   ==========  =======  ==============  ===========  ===  ========  =======  ========  =======
 
-Every unit that finished met each criterion of section 1. Table 7 gives the
-cells, the run time from floorplan to the final report, and the peak memory of
-every row run on the present RTL. Synthesis took under a minute for each of
-them. The peak is that of detailed route in every unit.
+Every unit that finished met each criterion of section 1. The four runs of
+040c81e and 07eeaed did not finish in the time available, and their rows give
+the step that was running when the table was recorded. Table 7 gives the
+cells after synthesis, the run time and the peak memory of every row of Table
+6. The run time of a finished layout is summed over the step logs, and the
+peak is the largest of any step. For the rows of 4da5fa0 and 76325d2 the run
+time was taken from floorplan on, and their synthesis took under a minute. For
+an unfinished run the run time is the wall time from the start of make
+pnr-UNIT, and the peak is that of the steps so far, taken from the step logs
+and from the log of the running step.
 
 .. table:: Table 7. Size and cost of the unit layouts (make pnr-UNIT)
 
-   ==========  ======  ======  ========  ===========
-   Unit        Cells   Macros  Run time  Peak memory
-   ==========  ======  ======  ========  ===========
-   qld_sched   16,313  none    40 min    5.7 GB
-   qld_intake  13,181  none    34 min    5.3 GB
-   qld_perm     8,041  none    42 min    3.8 GB
-   qld_seq      8,825  50      34 min    7.2 GB
-   qld_out      2,575  none    9 min     1.8 GB
-   qld_llrmap   2,866  none    10 min    3.4 GB
-   ==========  ======  ======  ========  ===========
+   ==========  ======  ======  ================  ================
+   Unit        Cells   Macros  Run time          Peak memory
+   ==========  ======  ======  ================  ================
+   qld_cnu     44,874  none    Over 2 h 0 min    1.0 GB so far
+   qld_vnu     28,639  none    Over 1 h 55 min   1.0 GB so far
+   qld_sched   16,313  none    40 min            5.7 GB
+   qld_intake  13,181  none    34 min            5.3 GB
+   qld_ctxmem  21,043  21      Over 2 h 20 min   1.0 GB so far
+   qld_perm     8,041  none    42 min            3.8 GB
+   qld_seq      7,312  18      Over 2 h 5 min    5.8 GB so far
+   qld_out      2,575  none    9 min             1.8 GB
+   qld_llrmap   2,866  none    10 min            3.4 GB
+   ==========  ======  ======  ================  ================
 
-qld_seq failed twice before it passed. With the core at 40%, detailed
-placement after clock tree synthesis could not place one clock buffer among
-the code-table macros (DPL-0036). With the core at 25% and hold repaired to
-zero, every net routed without a DRC violation, but 61 macro inputs ended
-at -15.1 ps hold at BC. The row of Table 6 is the third run, which reused the
-synthesis, floorplan and placement of the second and repaired hold to +30 ps
-from clock tree synthesis on. The margin leaves qld_seq at only +6.0 ps at BC
-on the same macro inputs, because detailed route moved them by about 24 ps.
+The runs of 07eeaed and 040c81e shared the machine with other builds at a
+load average of about 20 to 24 on eight cores. The flow runs under nice, so
+each of its processes got about a third of a core, and their run times are
+several times those of the earlier rows.
 
-With the margin, the flow placed 720 hold buffers in qld_seq, 33 in qld_sched
-and one each in qld_out and qld_llrmap. qld_out and qld_llrmap were first laid
-out at commit 4da5fa0 and passed, and their rows of Table 6 are the runs from
-clock tree synthesis on at commit 76325d2. qld_intake and qld_perm were laid
-out at commit 4da5fa0 with hold repaired to zero, and qld_perm passed by
-+0.5 ps at WC without a hold buffer.
+At the common 40%, qld_seq went through placement, clock tree synthesis and
+global route. Its 18 code-table macros and their halos take about half of the
+core (the macros alone 31% of it and the standard cells 10%), and detailed
+placement after clock tree synthesis found a row for every cell, where the 50
+macros of 4da5fa0 had failed with DPL-0036. With hold repaired to +30 ps, the
+flow placed 258 hold buffers after clock tree synthesis and 320 after global
+route, and its metrics after global route give +75.8 ps setup and +9.1 ps hold
+slack on global-route parasitics. Detailed route had done 70% of its first
+pass when this table was recorded, so the row of Table 6 has no route or
+sign-off figures. The earlier layout of qld_seq at 25% (commit 76325d2, 8,825
+cells) passed with 12,662 routed nets, no DRC violation, +86.9 ps setup at WC
+and +6.0 ps hold at BC, after 720 hold buffers and a restart of detailed route
+when the kernel killed it at 5.1 GB.
 
-The detailed route of qld_intake and of the second qld_seq run was killed by
-the kernel when the shared machine ran out of memory (at 4.5 and 5.1 GB). Both
-were restarted at detailed route from the saved global route.
+With the margin, the flow placed 33 hold buffers in qld_sched and one each in
+qld_out and qld_llrmap. qld_out and qld_llrmap were first laid out at commit
+4da5fa0 and passed, and their rows of Table 6 are the runs from clock tree
+synthesis on at commit 76325d2. qld_intake and qld_perm were laid out at
+commit 4da5fa0 with hold repaired to zero, and qld_perm passed by +0.5 ps at
+WC without a hold buffer. The detailed route of qld_intake was killed by the
+kernel when the shared machine ran out of memory (at 4.5 GB) and was
+restarted at detailed route from the saved global route.
 
-qld_cnu was not laid out again. Its layout needs most of the memory of the
-machine, and the full-size make synth ran beside these runs throughout. Its row
-is from commit 44b9f2e, where it went through global route (49,801 instances).
-Those figures come from an OpenSTA run on the saved global-route database,
-with parasitics estimated from the global route, and its detailed route was
-stopped before the first pass finished.
+qld_ctxmem went through global route with 618 hold buffers (548 after clock
+tree synthesis and 70 after global route), and the flow's metrics after
+global route give +548.9 ps setup and +30.3 ps hold slack on global-route
+parasitics. An earlier run at commit 76325d2, with the same RTL, reached the
+same setup slack and hold buffers and was stopped at the start of detailed
+route for lack of memory. Detailed route had only started when this table was
+recorded. The last complete layout of qld_ctxmem is that of commit 44b9f2e,
+before any-row lanes, holds, soft loads and abort, with 18,496 routed nets,
+no DRC violation, +567.1 ps setup at WC and +5.0 ps hold at BC.
 
-qld_ctxmem was started on the present RTL at commit 76325d2 and went through
-global route, with +548.9 ps setup slack at WC on global-route parasitics and
-618 hold buffers. It was stopped at the start of detailed route, because the
-machine had too little memory left for it beside qld_sched, so its row of
-Table 6 is still that of commit 44b9f2e. qld_vnu was not laid out again, for
-lack of time. It has grown to 28,639 cells with the hold stages, so its row of
-commit 44b9f2e says little about the present unit.
+qld_cnu at build layout_rows4 went through clock tree synthesis with 262 hold
+buffers and +311.1 ps setup slack on estimated parasitics, and had reached
+global route when this table was recorded. qld_vnu went through clock tree
+synthesis with 315 hold buffers and +422.4 ps setup slack, and had reached
+global route. No layout of qld_cnu at any MAX_ROWS has finished detailed route.
+Its only earlier figures are those of commit 44b9f2e at MAX_ROWS = 8 (47,344
+cells), which went through global route with +410.3 ps setup and +10.4 ps
+hold slack at WC on global-route parasitics. qld_vnu last finished at commit
+44b9f2e, before its hold stages, with 16,581 routed nets, no DRC violation,
++479.2 ps setup at WC and +10.3 ps hold at WC.
 
-The worst setup path of qld_seq (+86.9 ps at WC) runs from pass_start_i
-through the slot issue logic to seq_ready_next_o without a flop. In qld_top
-this is one cycle from the pass_start flop of qld_sched through qld_seq and
-back into the pick of qld_sched. The unit layouts do not time it whole
-(section 4). make synth-layout does, before placement, and its worst path of
-the block has +469.7 ps (Table 5).
+The worst setup path of the 25% layout of qld_seq (+86.9 ps at WC) runs from
+pass_start_i through the slot issue logic to seq_ready_next_o without a flop.
+In qld_top this is one cycle from the pass_start flop of qld_sched through
+qld_seq and back into the pick of qld_sched. The unit layouts do not time it
+whole (section 4). make synth-layout does, before placement, and the worst
+path of the block has +434.1 ps there (Table 5, commit f5d12f0).
 
 3.4 Gate Level
 --------------
@@ -366,6 +413,11 @@ run time.
    date
    ==============================================  ======================================
 
+make gls-top passed again on commit f5d12f0, on the netlist of the third run
+of Table 5, whose code tables of qld_seq are split over three rows of
+fakeram7_128x64. All seven jobs matched the model in 964 cycles and 71 output
+beats, as before. The reset run of make gls was not repeated on that netlist.
+
 To show that the comparison can fail, the top-level test of commit acc831b was
 run once on the same netlist with a copy of the vectors kept outside the
 repository, in which one data bit of beat 3 of job 0x1A8 and the flips field
@@ -426,4 +478,6 @@ half-adder cells that the slow-corner library lacks. This was not analysed
 further.
 
 The unit layouts do not time the wires between units. Each unit gets 70% of
-the period for its own part of a path that crosses a port.
+the period for its own part of a path that crosses a port. qld_cnu is laid out
+at MAX_ROWS = 4 only (section 2), so at MAX_ROWS = 8 its size and timing are
+known from synthesis alone.
