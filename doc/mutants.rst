@@ -25,8 +25,8 @@ lists the rows that have left the table.
 -------------------
 
 Lines are drawn from the units that qld_top instantiates and from the units
-they instantiate in turn: qld_intake, qld_queues, qld_sched, qld_share,
-qld_sched_bank, qld_sched_stall, qld_llrmap, qld_seq, qld_ctxmem, qld_cnu,
+they instantiate in turn: qld_intake, qld_queues, qld_sched, qld_admit,
+qld_share, qld_sched_bank, qld_sched_stall, qld_llrmap, qld_seq, qld_ctxmem, qld_cnu,
 qld_cnu_stage, qld_perm, qld_rotator, qld_vnu and qld_out. The package, the
 RAM wrapper and the top-level wiring are not drawn from. A candidate line
 holds logic, which means a continuous or procedural assignment, a return
@@ -115,7 +115,7 @@ table names none.
    ===============  ================================================  ======================
    File             Lines                                             Test
    ===============  ================================================  ======================
-   qld_intake       Register file sections (address decode through    top-regs
+   qld_intake       Register file sections (address decode through    top-z64-periphery
                     configuration registers)
    qld_intake       Queue abort                                       top-z64-abort
    qld_intake       Error status and interrupt, counter control       top-z64-periphery
@@ -128,7 +128,10 @@ table names none.
 
 The rows of the first draw keep the tests they were drawn with, under which
 every qld_llrmap line went to top-z64-random. The qld_share row of Table 3 was
-added after the second draw had been run (section 4.1).
+added after the second draw had been run (section 4.1). The register-file
+sections of qld_intake went to top-regs at the first two draws, and they go to
+top-z64-periphery since the run at commit 976d18b, because that test also
+kills every such row and needs no build at Z = 256.
 
 2.6 Keeping the Table Current
 -----------------------------
@@ -162,10 +165,16 @@ the commit at which their text was gone.
    ===  =================  ========  =========  ====================================================
 
 Six further rows (m04, m13, m16, m17, m26 and m30) differ from the RTL of
-e4da1a7 only in blank space, so they stay in the table. Row m28 now matches
-three lines of qld_sched.sv, and its line number names the admission default
-it was drawn on. Rows m11 and m25 were drawn on qld_sched.sv and moved with
-their unchanged lines when admission was split out into qld_admit.sv.
+e4da1a7 only in blank space, so they stay in the table. Rows m11 and m25 were
+drawn on qld_sched.sv and moved with their unchanged lines when admission was
+split out into qld_admit.sv.
+
+Every row was found again by its old text in the RTL of commit 976d18b, which
+holds the reworked scheduler, and every copy built. No row left the table, so
+no third draw was made, and only line numbers changed. Row m28 matches three
+lines of qld_sched.sv (the admission default, the abort and the stopped
+load). Its line number names the admission default it was drawn on, which is
+also the nearest of the three to it.
 
 3. Runs
 =======
@@ -259,8 +268,10 @@ not killed, or a proof that fails, fails CI, and every other row still runs.
 make test runs first, so every test that a row names has passed on the
 unchanged tree before its mutant is run. The rows and proofs run in parallel,
 half as many at a time as there are cores, because every copy compiles with
-two jobs. The longest start first: the qld_cnu proof of m29, the six top-regs
-rows, which build the default Z = 256 harness, and then the other proofs.
+two jobs. The longest start first: the qld_cnu proof of m29, then any row
+whose test runs the default Z = 256 harness, and then the other proofs. Since
+the register-file rows moved to top-z64-periphery (section 4.1), no row runs
+at the default build.
 .ci/run installs ccache when it is missing and keeps the cache in obj/ccache,
 where make test fills it for the copies (section 3.1).
 
@@ -282,8 +293,15 @@ to 85 seconds and the other proofs 32 to 90 seconds. Table 7 gives the time
 of each unit's share.
 
 At commit e4da1a7, make mutants-ci -j3 took 11.4 minutes (684 seconds) with
-the compiler cache that make mutants had filled. The proof times of Table 9
-come from that run.
+the compiler cache that make mutants had filled.
+
+At commit 976d18b, make -k -j4 mutants-ci MUTANT_RECORD=1 ran with a compiler
+cache filled only by a build of the z64 and z64c3 harnesses, on the shared
+8-core machine at a load average between 12 and 22. The run took 1,572 seconds of wall-clock time and ended with errors, because the proof of m29 was stopped and row m33 survived (section 4.1). The proofs of the
+qld_out rows took 467 to 699 seconds each under that load, against 106 to 239
+seconds at e4da1a7. The z64, z64c3 and unit rows took 54 to 436 seconds, and the
+register-file rows, now at the z64 build, 56 to 325 seconds. make mutants-ci was
+not timed on a machine of two cores, and .ci/run was not run whole.
 
 4. Results
 ==========
@@ -291,7 +309,17 @@ come from that run.
 4.1 Runs
 --------
 
-Every row was run against the RTL of commit e4da1a7, the commit of the second
+The latest run was made on the RTL of commit 976d18b with make -k -j4
+mutants-ci MUTANT_RECORD=1 (section 3.3). Every other row that was listed as killed was killed again, by the check that Table 6 names. Row m33 survived top-chase-pause-short (section 5.2). Rows m14, m16, m20, m21, m22 and m26 were proved equivalent again in 204 to 699 seconds. The proof of m29 was stopped after 11 minutes, with 39 of its partitions proved, so that the rows could finish in the time available. Row m29 was therefore not proved again on this RTL, and its status rests on the proof at commit 4da5fa0. qld_cnu and qld_cnu_stage are unchanged since then, but qld_pkg has changed. The waived rows m25 and m35 were not run.
+
+The six register-file rows of qld_intake (m02, m05, m07, m10, m12 and m15) had
+run against top-regs, which builds the default Z = 256 harness. They were run
+against top-z64-periphery instead, which writes and reads every register field
+and every PSLVERR case at the z64 build, and it killed each of them (Table 6).
+top-z64-periphery passed on the unchanged tree (64 frames, make top-z64-periphery). Their test column now
+names top-z64-periphery, and so does draw.py for the register-file sections.
+
+Before that, every row was run against the RTL of commit e4da1a7, the commit of the second
 draw, with make mutants -j3 (MUTANT_RECORD=1) on a shared 8-core machine whose
 load average stood near 20. The run took 54 minutes for 30 rows. The first
 copies of each executable filled the compiler cache, so a row of the default
@@ -320,69 +348,70 @@ top-z64c3-latency-soft, which reads the counters, and were killed there. Their
 test column names that test, and draw.py now maps the counter sections of
 qld_share to it.
 
-.. table:: Table 6. Mutant results, lines at commit 380b7d3
+.. table:: Table 6. Mutant results, lines at commit 976d18b
 
    ===  =======================  ========  ===================  ======================  ==========  ==========================================
    ID   Line                     Kind      Operator             Test                    Result      Seen as
    ===  =======================  ========  ===================  ======================  ==========  ==========================================
-   m02  qld_intake.sv:516        control   and-or               top-regs                killed      APB access without pready
-   m04  qld_sched.sv:523         control   eq-ne                top-z64-random          killed      Cycle watchdog
-   m05  qld_intake.sv:232        control   invert-condition     top-regs                killed      PSLVERR on a mapped register
-   m07  qld_intake.sv:508        control   invert-condition     top-regs                killed      APB access without pready
-   m08  qld_sched.sv:884         control   drop-reset           top-z64-reset           killed      Assertion a_cap_flag
-   m10  qld_intake.sv:517        control   flip-constant        top-regs                killed      APB access without pready
-   m11  qld_sched.sv:366         control   and-or               top-z64-random          killed      Assertion a_pop_valid
-   m12  qld_intake.sv:228        control   eq-ne                top-regs                killed      PSLVERR on a mapped register
-   m13  qld_sched.sv:182         control   flip-constant        top-z64-random          killed      Status record against the model
+   m02  qld_intake.sv:523        control   and-or               top-z64-periphery       killed      APB access without pready
+   m04  qld_sched.sv:333         control   eq-ne                top-z64-random          killed      Cycle watchdog
+   m05  qld_intake.sv:237        control   invert-condition     top-z64-periphery       killed      PSLVERR on a mapped register
+   m07  qld_intake.sv:515        control   invert-condition     top-z64-periphery       killed      APB access without pready
+   m08  qld_sched.sv:750         control   drop-reset           top-z64-reset           killed      Assertion a_cap_flag
+   m10  qld_intake.sv:524        control   flip-constant        top-z64-periphery       killed      APB access without pready
+   m11  qld_admit.sv:182         control   and-or               top-z64-random          killed      Assertion a_pop_valid
+   m12  qld_intake.sv:233        control   eq-ne                top-z64-periphery       killed      PSLVERR on a mapped register
+   m13  qld_sched.sv:164         control   flip-constant        top-z64-random          killed      Status record against the model
    m14  qld_out.sv:129           control   flip-constant        top-z64-reset           equivalent
-   m15  qld_intake.sv:452        control   and-or               top-regs                killed      Assertion a_no_write_enabled
+   m15  qld_intake.sv:459        control   and-or               top-z64-periphery       killed      Assertion a_no_write_enabled
    m16  qld_out.sv:253           datapath  drop-reset           top-z64-reset           equivalent
-   m17  qld_intake.sv:551        datapath  drop-reset           top-z64-reset           killed      PSLVERR on a code table write after reset
+   m17  qld_intake.sv:558        datapath  drop-reset           top-z64-reset           killed      Assertion m_slots_range
    m18  qld_out.sv:97            datapath  and-or               top-z64-random          killed      Assertion a_begun_sending
    m20  qld_out.sv:358           datapath  drop-reset           top-z64-reset           equivalent
    m21  qld_ctxmem.sv:331        datapath  flip-constant        top-z64-reset           equivalent
    m22  qld_out.sv:320           datapath  flip-constant        top-z64-reset           equivalent
    m23  qld_llrmap.sv:105        datapath  drop-reset           top-z64-reset           killed      Assertion a_buf_pointers
-   m25  qld_sched.sv:427         datapath  flip-constant        top-z64-random          waived
+   m25  qld_admit.sv:248         datapath  flip-constant        top-z64-random          waived
    m26  qld_out.sv:252           datapath  drop-reset           top-z64-reset           equivalent
    m27  qld_vnu.sv:314           datapath  flip-constant        unit-vnu                killed      Flip count against the unit model
-   m28  qld_sched.sv:769         datapath  flip-constant        top-z64-bad-desc        killed      ABORTED record with syndrome weight 65535
+   m28  qld_sched.sv:635         datapath  flip-constant        top-z64-bad-desc        killed      ABORTED record with syndrome weight 65535
    m29  qld_cnu.sv:424           datapath  drop-reset           unit-cnu                equivalent
-   m30  qld_seq.sv:338           datapath  flip-constant        top-z64-random          killed      Assertion a_take_b_written
+   m30  qld_seq.sv:385           datapath  flip-constant        top-z64-random          killed      Assertion a_take_b_written
    m31  qld_queues.sv:173        control   flip-constant        top-z64-random          killed      Assertion a_head_entry_valid
-   m32  qld_share.sv:621         control   invert-condition     top-z64c3-latency-soft  killed      PERF_CYCLES against the cycle count
-   m33  qld_sched_bank.sv:122    control   invert-condition     top-chase-pause-short   killed      Issue rate over the paused loads
+   m32  qld_share.sv:727         control   invert-condition     top-z64c3-latency-soft  killed      PERF_CYCLES against the cycle count
+   m33  qld_sched_bank.sv:123    control   invert-condition     top-chase-pause-short   killed      Issue rate over the paused loads
    m34  qld_llrmap.sv:252        control   invert-condition     top-z64-sense-faults    killed      Status record against the model
    m35  qld_vnu.sv:282           datapath  drop-reset           unit-vnu                waived
-   m36  qld_share.sv:192         datapath  and-or               top-z64c3-latency-soft  killed      Issue counters disagree
+   m36  qld_share.sv:230         datapath  and-or               top-z64c3-latency-soft  killed      Issue counters disagree
    ===  =======================  ========  ===================  ======================  ==========  ==========================================
 
 4.2 Units
 ---------
 
 Table 7 sums the rows by unit. Every unit's own tests pass, so every unit is
-in MUTANT_UNITS. The time is what its share of make mutants-ci took in the CI
-run of section 3.3 at commit 380b7d3, summed over its rows and proofs as
-run.sh and prove.sh print them. The rows ran four at a time, so the sum
-exceeds the 529 seconds that the mutant part took.
+in MUTANT_UNITS. The time is what its share of make mutants-ci took in the run
+of section 3.3 at commit 976d18b, summed over its rows and proofs as run.sh
+and prove.sh print them. The rows ran four at a time, so the sum exceeds the
+wall-clock time of the run. The proof of m29 was stopped, so qld_cnu has no time.
 
 .. table:: Table 7. Results and mutants-ci time by unit
 
    ===============  ====  ======  ==========  ======  ========  ============
    Unit             Rows  Killed  Equivalent  Waived  Survived  CI time (s)
    ===============  ====  ======  ==========  ======  ========  ============
-   qld_intake          7       7           0       0         0          776
-   qld_sched           6       5           0       1         0          178
-   qld_out             6       1           5       0         0          412
-   qld_ctxmem          1       0           1       0         0           32
-   qld_llrmap          2       2           0       0         0           45
-   qld_vnu             2       1           0       1         0           17
-   qld_cnu             1       0           1       0         0          451
-   qld_seq             1       1           0       0         0           26
-   qld_queues          1       1           0       0         0           48
-   qld_share           2       2           0       0         0           40
-   qld_sched_bank      1       1           0       0         0           29
-   Total              30      21           7       2         0         2054
+   qld_intake          7       7           0       0         0           884
+   qld_sched           4       4           0       0         0           641
+   qld_admit           2       1           0       1         0            57
+   qld_out             6       1           5       0         0          2724
+   qld_ctxmem          1       0           1       0         0           204
+   qld_llrmap          2       2           0       0         0           147
+   qld_vnu             2       1           0       1         0           211
+   qld_cnu             1       0           1       0         0       stopped
+   qld_seq             1       1           0       0         0            56
+   qld_queues          1       1           0       0         0           212
+   qld_share           2       2           0       0         0           114
+   qld_sched_bank      1       0           0       0         1            93
+   Total              30      20           7       2         1          5343
    ===============  ====  ======  ==========  ======  ========  ============
 
 5. Survivors
@@ -467,8 +496,9 @@ of m29 not equivalent.
 5.2 Resolved Survivors
 ----------------------
 
-No row survives. Rows m28 and m33 are killed by tests written after the first
-run, and row m29 is proved equivalent. The rows of m29 and m33 in Tables 6
+Row m33 survives on the RTL of commit 976d18b (see the end of this section).
+Row m28 is killed by a test written after the first run, and row m29 is
+proved equivalent. The rows of m29 and m33 in Tables 6
 and 7 give the results of this section, which were run on the RTL of commit
 4da5fa0 on the shared machine of section 4.1, at a load average between 14
 and 33. Both rows then ran again in the CI run of section 3.3, and Table 7
@@ -513,6 +543,14 @@ mutant-m33 kills the row in 118 seconds. Note that section 8.3 of the
 interface specification allows a pause at most 32 idle cycles, which would
 give 93.6%, and the unchanged design spends 34 (known issue 16).
 
+On the RTL of commit 976d18b, whose scheduler holds passes and admits
+through qld_admit, row m33 survives top-chase-pause-short. With the fault the
+test read 93.6% issue over the 12 paused latency loads (all 12 abandoned),
+against its 90% target, and every other target of the test was met. A new
+test that kills the row on this RTL has not been written. By the rule of
+section 3.3 the row is left out of make mutants-ci while it survives, and
+make mutants fails on it.
+
 Row m29 removes the reset of the flip delay line of qld_cnu. A pass total
 reads the last of its three stages, which holds the flip count of three
 cycles earlier, and only for a slot marked last at the accumulate stage.
@@ -538,16 +576,17 @@ prove.sh found pass_totals the only changed partition.
 
 Rows m25 and m35 are waived.
 
-Row m25 makes the admission tag default to all ones instead of zero. The
-default is overwritten whenever adm_ctx_q names a context. adm_ctx_q is
-loaded only through latency_ctx_q and bulk_ctx_q from RESERVED or from the
-first-free pick over the NUM_CTX contexts, which returns a context index or 0,
-and all three reset to 0. Because CTX_W is 3 at every build, a
+Row m25 makes the admission tag of qld_admit default to all ones instead of
+zero. The default is overwritten whenever adm_ctx_q names a context.
+adm_ctx_q is loaded only through latency_ctx_q and bulk_ctx_q from RESERVED
+or from the first-free pick over the NUM_CTX contexts, which returns a context
+index or 0, and all three reset to 0. Because CTX_W is 3 at every build, a
 register-by-register proof cannot see that and fails on values of adm_ctx_q
 at or above NUM_CTX. The proof of qld_sched as one machine from reset, which
-settled the row at the first run, did not finish in 56 minutes at the
-z64 build now that qld_sched holds qld_share, qld_sched_bank and
-qld_sched_stall. No test at the ports can see the default.
+settled the row at the first run, did not finish in 56 minutes at the z64
+build once qld_sched held qld_share, qld_sched_bank and qld_sched_stall.
+qld_admit has no proof environment of its own yet. No test at the ports can
+see the default.
 
 Row m35 removes the reset of limit_high_q in qld_vnu. The register is loaded
 in every cycle out of reset, and it is read only for the slot in post_meta_q,

@@ -85,7 +85,7 @@ SECTION_TESTS = {
 }
 BROAD_TEST = "top-z64-random"
 RESET_TEST = "top-z64-reset"
-REGISTER_TEST = "top-regs"
+REGISTER_TEST = "top-z64-periphery"
 
 # Sections of qld_intake that hold the register file rather than the queues
 REGISTER_SECTIONS = (
