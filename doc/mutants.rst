@@ -297,11 +297,13 @@ the compiler cache that make mutants had filled.
 
 At commit 976d18b, make -k -j4 mutants-ci MUTANT_RECORD=1 ran with a compiler
 cache filled only by a build of the z64 and z64c3 harnesses, on the shared
-8-core machine at a load average between 12 and 22. The run took 1,572 seconds of wall-clock time and ended with errors, because the proof of m29 was stopped and row m33 survived (section 4.1). The proofs of the
-qld_out rows took 467 to 699 seconds each under that load, against 106 to 239
-seconds at e4da1a7. The z64, z64c3 and unit rows took 54 to 436 seconds, and the
-register-file rows, now at the z64 build, 56 to 325 seconds. make mutants-ci was
-not timed on a machine of two cores, and .ci/run was not run whole.
+8-core machine at a load average between 12 and 22. The run took 1,572 seconds
+of wall-clock time and ended with errors, because the proof of m29 was stopped
+and row m33 survived (section 4.1). The proofs of the qld_out rows took 467 to
+699 seconds each under that load, against 106 to 239 seconds at e4da1a7. The
+z64, z64c3 and unit rows took 54 to 436 seconds, and the register-file rows,
+now at the z64 build, 56 to 325 seconds. make mutants-ci was not timed on a
+machine of two cores, and .ci/run was not run whole.
 
 4. Results
 ==========
@@ -309,8 +311,16 @@ not timed on a machine of two cores, and .ci/run was not run whole.
 4.1 Runs
 --------
 
-The latest run was made on the RTL of commit 976d18b with make -k -j4
-mutants-ci MUTANT_RECORD=1 (section 3.3). Every other row that was listed as killed was killed again, by the check that Table 6 names. Row m33 survived top-chase-pause-short (section 5.2). Rows m14, m16, m20, m21, m22 and m26 were proved equivalent again in 204 to 699 seconds. The proof of m29 was stopped after 11 minutes, with 39 of its partitions proved, so that the rows could finish in the time available. Row m29 was therefore not proved again on this RTL, and its status rests on the proof at commit 4da5fa0. qld_cnu and qld_cnu_stage are unchanged since then, but qld_pkg has changed. The waived rows m25 and m35 were not run.
+The latest run was made on the RTL of commit 976d18b with make -k -j4 mutants-
+ci MUTANT_RECORD=1 (section 3.3). Every other row that was listed as killed
+was killed again, by the check that Table 6 names. Row m33 survived top-chase-
+pause-short (section 5.2). Rows m14, m16, m20, m21, m22 and m26 were proved
+equivalent again in 204 to 699 seconds. The proof of m29 was stopped after 11
+minutes, with 39 of its partitions proved, so that the rows could finish in
+the time available. Row m29 was therefore not proved again on this RTL, and
+its status rests on the proof at commit 4da5fa0. qld_cnu and qld_cnu_stage are
+unchanged since then, but qld_pkg has changed. The waived rows m25 and m35
+were not run.
 
 The six register-file rows of qld_intake (m02, m05, m07, m10, m12 and m15) had
 run against top-regs, which builds the default Z = 256 harness. They were run
