@@ -172,9 +172,9 @@ split out into qld_admit.sv.
 Every row was found again by its old text in the RTL of commit 976d18b, which
 holds the reworked scheduler, and every copy built. No row left the table, so
 no third draw was made, and only line numbers changed. Row m28 matches three
-lines of qld_sched.sv (the admission default, the abort and the stopped
-load). Its line number names the admission default it was drawn on, which is
-also the nearest of the three to it.
+lines of qld_sched.sv (the admission default, the abort and the stopped load).
+Its line number names the admission default it was drawn on, which is also the
+nearest of the three to it.
 
 3. Runs
 =======
@@ -311,35 +311,36 @@ machine of two cores, and .ci/run was not run whole.
 4.1 Runs
 --------
 
-The latest run was made on the RTL of commit 976d18b with make -k -j4 mutants-
-ci MUTANT_RECORD=1 (section 3.3). Every other row that was listed as killed
-was killed again, by the check that Table 6 names. Row m33 survived top-chase-
-pause-short (section 5.2). Rows m14, m16, m20, m21, m22 and m26 were proved
-equivalent again in 204 to 699 seconds. The proof of m29 was stopped after 11
-minutes, with 39 of its partitions proved, so that the rows could finish in
-the time available. Row m29 was therefore not proved again on this RTL, and
-its status rests on the proof at commit 4da5fa0. qld_cnu and qld_cnu_stage are
-unchanged since then, but qld_pkg has changed. The waived rows m25 and m35
-were not run.
+The latest run was made on the RTL of commit 976d18b with make -k -j4
+mutants-ci MUTANT_RECORD=1 (section 3.3). Every other row that was listed as
+killed was killed again, by the check that Table 6 names. Row m33 survived
+top-chase-pause-short (section 5.2). Rows m14, m16, m20, m21, m22 and m26 were
+proved equivalent again in 204 to 699 seconds. The proof of m29 was stopped
+after 11 minutes, with 39 of its partitions proved, so that the rows could
+finish in the time available. Row m29 was therefore not proved again on this
+RTL, and its status rests on the proof at commit 4da5fa0. qld_cnu and
+qld_cnu_stage are unchanged since then, but qld_pkg has changed. The waived
+rows m25 and m35 were not run.
 
 The six register-file rows of qld_intake (m02, m05, m07, m10, m12 and m15) had
 run against top-regs, which builds the default Z = 256 harness. They were run
 against top-z64-periphery instead, which writes and reads every register field
 and every PSLVERR case at the z64 build, and it killed each of them (Table 6).
-top-z64-periphery passed on the unchanged tree (64 frames, make top-z64-periphery). Their test column now
-names top-z64-periphery, and so does draw.py for the register-file sections.
+top-z64-periphery passed on the unchanged tree (64 frames, make
+top-z64-periphery). Their test column now names top-z64-periphery, and so does
+draw.py for the register-file sections.
 
-Before that, every row was run against the RTL of commit e4da1a7, the commit of the second
-draw, with make mutants -j3 (MUTANT_RECORD=1) on a shared 8-core machine whose
-load average stood near 20. The run took 54 minutes for 30 rows. The first
-copies of each executable filled the compiler cache, so a row of the default
-build (top-regs) took 9 to 27 minutes and a z64 or unit row about 2 minutes
-once the cache was warm. Seventeen rows were killed and thirteen survived. The
-baseline of every test named in the table passed on the unchanged tree. After
-the survivors were resolved as sections 5.1 to 5.3 describe, 21 rows are
-killed, 7 are proved equivalent, 2 are waived and none survives. Row m28 was
-killed by a rerun of top-z64-bad-desc alone on the later harness (section
-5.2).
+Before that, every row was run against the RTL of commit e4da1a7, the commit
+of the second draw, with make mutants -j3 (MUTANT_RECORD=1) on a shared 8-core
+machine whose load average stood near 20. The run took 54 minutes for 30 rows.
+The first copies of each executable filled the compiler cache, so a row of the
+default build (top-regs) took 9 to 27 minutes and a z64 or unit row about 2
+minutes once the cache was warm. Seventeen rows were killed and thirteen
+survived. The baseline of every test named in the table passed on the
+unchanged tree. After the survivors were resolved as sections 5.1 to 5.3
+describe, 21 rows are killed, 7 are proved equivalent, 2 are waived and none
+survives. Row m28 was killed by a rerun of top-z64-bad-desc alone on the later
+harness (section 5.2).
 
 The CI run of section 3.3 ran every killed row and every proof again at
 commit 380b7d3. Every killed row was killed by the check that Table 6 names,
@@ -553,13 +554,13 @@ mutant-m33 kills the row in 118 seconds. Note that section 8.3 of the
 interface specification allows a pause at most 32 idle cycles, which would
 give 93.6%, and the unchanged design spends 34 (known issue 16).
 
-On the RTL of commit 976d18b, whose scheduler holds passes and admits
-through qld_admit, row m33 survives top-chase-pause-short. With the fault the
-test read 93.6% issue over the 12 paused latency loads (all 12 abandoned),
-against its 90% target, and every other target of the test was met. A new
-test that kills the row on this RTL has not been written. By the rule of
-section 3.3 the row is left out of make mutants-ci while it survives, and
-make mutants fails on it.
+On the RTL of commit 976d18b, whose scheduler holds passes and admits through
+qld_admit, row m33 survives top-chase-pause-short. With the fault the test
+read 93.6% issue over the 12 paused latency loads (all 12 abandoned), against
+its 90% target, and every other target of the test was met. A new test that
+kills the row on this RTL has not been written. By the rule of section 3.3 the
+row is left out of make mutants-ci while it survives, and make mutants fails
+on it.
 
 Row m29 removes the reset of the flip delay line of qld_cnu. A pass total
 reads the last of its three stages, which holds the flip count of three
@@ -587,12 +588,12 @@ prove.sh found pass_totals the only changed partition.
 Rows m25 and m35 are waived.
 
 Row m25 makes the admission tag of qld_admit default to all ones instead of
-zero. The default is overwritten whenever adm_ctx_q names a context.
-adm_ctx_q is loaded only through latency_ctx_q and bulk_ctx_q from RESERVED
-or from the first-free pick over the NUM_CTX contexts, which returns a context
-index or 0, and all three reset to 0. Because CTX_W is 3 at every build, a
-register-by-register proof cannot see that and fails on values of adm_ctx_q
-at or above NUM_CTX. The proof of qld_sched as one machine from reset, which
+zero. The default is overwritten whenever adm_ctx_q names a context. adm_ctx_q
+is loaded only through latency_ctx_q and bulk_ctx_q from RESERVED or from the
+first-free pick over the NUM_CTX contexts, which returns a context index or 0,
+and all three reset to 0. Because CTX_W is 3 at every build, a
+register-by-register proof cannot see that and fails on values of adm_ctx_q at
+or above NUM_CTX. The proof of qld_sched as one machine from reset, which
 settled the row at the first run, did not finish in 56 minutes at the z64
 build once qld_sched held qld_share, qld_sched_bank and qld_sched_stall.
 qld_admit has no proof environment of its own yet. No test at the ports can
