@@ -540,6 +540,11 @@ line points and the branch points to two lcov files, and lcov gives the lines
 hit per source file and the branch arms taken. make coverage needs lcov (the
 Debian package, version 2) and stops with an error when it is missing.
 
+The property modules of dv/formal/ are bound into the harness builds and carry
+code points of their own. They are testbench code, so they are left out of the
+per-unit table, which lists the RTL files of rtl/qld.f without qld_pkg. No
+exclusion range is used for them.
+
 The target is 90% of lines and 90% of branches in every unit. A unit below it
 fails the target unless it is listed in dv/cover/known_misses.txt, which holds
 the same items as the known-issues list. The target also fails when a test
@@ -560,13 +565,11 @@ never moves onto other code when a file changes.
 ---------
 
 The figures of Table 12 were measured by ``make coverage`` on commit 7512ad6,
-whose RTL is that of commit 040c81e. Every unit meets the target. The units
-marked with an asterisk (qld_sched, qld_share, qld_seq, qld_sched_bank,
-qld_intake) are being changed, and their figures must be measured again on
-the final RTL. After that run, qld_cover_ports and qld_cover_sched were
-formatted with Verible and one condition was moved into a named signal, and
-top-z64-periphery and top-z64-abort were run again on the rebuilt z64 build
-where cp_err_code_locked, whose condition moved, was hit again.
+whose RTL is that of commit 040c81e, before qld_admit was split out of
+qld_sched. They have not yet been measured on the present RTL. The run on
+commit 976d18b had built one of the six harness builds when this table was
+last written, so the figures of the units marked with an asterisk, whose files
+have changed since commit 040c81e, are not final. qld_admit has no figure yet.
 
 .. table:: Table 12. Line and branch coverage per unit
 
@@ -579,38 +582,40 @@ where cp_err_code_locked, whose condition moved, was hit again.
    qld_sched \*        185/185, 100%    109/110, 99.1%  none
    qld_sched_bank \*   96/96, 100%      50/50, 100%     none
    qld_sched_stall     10/10, 100%      6/6, 100%       1 line
+   qld_admit \*        not measured     not measured    none
    qld_llrmap          103/103, 100%    69/69, 100%     none
    qld_seq \*          110/110, 100%    77/77, 100%     none
    qld_ctxmem          52/52, 100%      41/41, 100%     none
-   qld_ram_sp          4/4, 100%        4/4, 100%       none
+   qld_ram_sp \*       4/4, 100%        4/4, 100%       none
    qld_cnu             100/100, 100%    57/57, 100%     1 range
    qld_cnu_stage       63/63, 100%      27/27, 100%     none
    qld_perm            6/6, 100%        2/2, 100%       none
    qld_rotator         16/16, 100%      12/12, 100%     none
    qld_vnu             75/75, 100%      38/38, 100%     none
    qld_out             105/105, 100%    70/70, 100%     none
-   qld_top             10/10, 100%      2/2, 100%       none
+   qld_top \*          10/10, 100%      2/2, 100%       none
    ==================  ===============  ==============  ==========
 
-Three branch arms are not taken. The negative saturation of the pick key and
-of the admission key in qld_share needs a queue whose deficit lies more than
-32,768 slots per unit of weight below zero, which no test reaches. In
-qld_sched, a bad descriptor popped by admission in the cycle of an abort of
-its own queue is not reached.
+In the run on commit 7512ad6, three branch arms were not taken. The negative
+saturation of the pick key and of the admission key in qld_share needs a queue
+whose deficit lies more than 32,768 slots per unit of weight below zero, which
+no test reaches. In qld_sched, a bad descriptor popped by admission in the
+cycle of an abort of its own queue was not reached.
 
-The exclusions are given in Table 13.
+The exclusions are given in Table 13. The three ranges of qld_share.sv hold
+the same functions as before, which now stand further down the file.
 
 .. table:: Table 13. Excluded code points
 
    =======================  ==========  ======================================================
    File                     Lines       Reason
    =======================  ==========  ======================================================
-   qld_share.sv             77 to 84    Constant function, called only at elaboration to set
+   qld_share.sv             86 to 93    Constant function, called only at elaboration to set
                                         a localparam
-   qld_share.sv             106 to 111  Verilator 5.052 never counts an if arm that ends in a
+   qld_share.sv             115 to 120  Verilator 5.052 never counts an if arm that ends in a
                                         return from a function (checked on a small
                                         testbench). The else arms of both ifs are counted
-   qld_share.sv             478 to 498  Constant functions, called only at elaboration to size
+   qld_share.sv             580 to 600  Constant functions, called only at elaboration to size
                                         the adder tree
    qld_sched_stall.sv       50          Saturation guard of the count of passes without gain.
                                         A job decides at most 255 passes after pass 0, so the
@@ -627,7 +632,11 @@ dv/cover/ that are bound into the harness builds, so no RTL file holds them.
 qld_cover_ports watches the ports of qld_top, qld_cover_sched the ports of
 qld_sched and qld_cover_seq the ports of qld_seq. Verilator counts each with
 --coverage-user, and the report reads the counts from the annotated sources of
-the merged data. Table 14 gives every point and its result.
+the merged data. qld_sched keeps the abort, context-table, pass and decision
+ports that qld_cover_sched watches after qld_admit was split out of it, and a
+held pass starts only after the decision of the pass before it, so the
+scheduler points keep their meaning. Table 14 gives every point and its result
+in the run on commit 7512ad6.
 
 .. table:: Table 14. Functional cover points
 
@@ -679,20 +688,24 @@ the merged data. Table 14 gives every point and its result.
    cp_full_queue_blocks         ports      A descriptor waits with desc_ready_o low            hit
    ===========================  =========  ==================================================  ===========
 
-Two points are not hit, and both are listed in dv/cover/known_misses.txt and
-in the known issues. No harness option changes the class of a queue that holds
-jobs, because the harness programs each class once before traffic. Held passes
-are not built, so PERF_HELD never counts. Its cover point is written against
-the interface specification and will be hit once a test holds a pass.
+Two points were not hit in that run. No harness option changes the class of
+a queue that holds jobs, because the harness programs each class once before
+traffic, so cp_class_change_busy stays listed in dv/cover/known_misses.txt and
+in the known issues. Held passes were not built then. They are built now, the
+harness reads PERF_HELD at the end of every share window, and the share tests
+of Table 5 report held passes in most windows, so cp_held_pass is expected to
+be hit. It stays listed until a run on the present RTL shows the hit.
 
 7.4 Run Time
 ------------
 
-The coverage builds dominate the run time. Table 15 gives the times measured on
-the shared 8-core machine, whose load average stood near 20, with at most
-three compiler or simulator jobs of make coverage at once. The run was not
-measured end to end in one go, because the builds were made in two batches
-before the last run of the tests.
+``make coverage`` runs outside CI, because it needs about 7,000 CPU seconds,
+which is about an hour on two cores. Nearly all of it is spent compiling the
+instrumented C++. Table 15 gives the times measured on the shared 8-core
+machine. The first five rows are from the run on commit 7512ad6, made with at
+most three compiler or simulator jobs at once and a load average near 20. The
+run was not measured end to end in one go, because the builds were made in two
+batches before the last run of the tests.
 
 .. table:: Table 15. Run time of make coverage
 
@@ -707,11 +720,14 @@ before the last run of the tests.
    tests, one job each
    Tests and report (make coverage JOBS=3, every       394          459
    build up to date)
+   Layout harness build on commit 976d18b, one         1,252        625
+   compiler job, four jobs at once
    ==================================================  ===========  ==========
 
-The measured CPU time is 4,600 seconds without the unit builds, and the unit
-builds add up to 2,684 seconds more, so make coverage needs about 7,000 CPU
-seconds, nearly all of it compiling the instrumented C++. That gives an
-estimate of one hour on two cores and 15 to 20 minutes on eight, where the
-default harness build sets the floor. These are estimates from the figures
-above, not runs on two or eight free cores.
+The measured CPU time on commit 7512ad6 is 4,600 seconds without the unit
+builds, and the unit builds add up to 2,684 seconds more. The run on commit
+976d18b (make coverage JOBS=4 TB_JOBS=1) builds six harness builds, the z64c4
+build being new, four at a time with one compiler job each, at a load average
+near 18. Its layout build took 625 CPU seconds, in line with the 2,048 seconds
+of the three smaller builds before. That run has not been timed end to end, so
+7,000 CPU seconds is still the figure, and the z64c4 build adds to it.
