@@ -680,7 +680,8 @@ in the run on commit 7512ad6.
    cp_class_to_latency,         ports      A QUEUE_CFG write changes the class of a queue      both hit
    cp_class_to_bulk
    cp_class_change_busy         ports      The same while the queue holds jobs                 not hit
-   cp_held_pass                 ports      A PERF_HELD read returns a nonzero count            not hit
+   cp_held_pass                 ports      A PERF_HELD read returns a nonzero count            hit at
+                                                                                               976d18b
    cp_order_across_queues       ports      A status beat leaves while another queue owes a     hit
                                            record of a descriptor accepted earlier
    cp_order_within_queue        sched      A done context waits while an earlier job of its    hit
@@ -692,10 +693,10 @@ in the run on commit 7512ad6.
 Two points were not hit in that run. No harness option changes the class of
 a queue that holds jobs, because the harness programs each class once before
 traffic, so cp_class_change_busy stays listed in dv/cover/known_misses.txt and
-in the known issues. Held passes were not built then. They are built now, the
-harness reads PERF_HELD at the end of every share window, and the share tests
-of Table 5 report held passes in most windows, so cp_held_pass is expected to
-be hit. It stays listed until a run on the present RTL shows the hit.
+in the known issues. Held passes were not built then. On commit 976d18b the
+harness reads PERF_HELD at the end of every share window, and cp_held_pass was
+hit 9 times in top-share alone, run on the z64c3 coverage build with the
+options of Table 5. The other points have not been run on that commit.
 
 7.4 Run Time
 ------------
