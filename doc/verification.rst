@@ -567,7 +567,7 @@ never moves onto other code when a file changes.
 The figures of Table 12 were measured by ``make coverage`` on commit 7512ad6,
 whose RTL is that of commit 040c81e, before qld_admit was split out of
 qld_sched. They have not yet been measured on the present RTL of commit
-976d18b, whose coverage run had built one of its six harness builds when this
+976d18b, whose coverage run had built three of its six harness builds when this
 section was written. The units marked with an asterisk have changed since
 commit 040c81e, so their figures are not final, and qld_admit has no figure
 yet.
