@@ -314,7 +314,7 @@ machine of two cores, and .ci/run was not run whole.
 The latest run was made on the RTL of commit 976d18b with make -k -j4
 mutants-ci MUTANT_RECORD=1 (section 3.3). Every other row that was listed as
 killed was killed again, by the check that Table 6 names. Row m33 survived
-top-chase-pause-short (section 5.2). Rows m14, m16, m20, m21, m22 and m26 were
+top-chase-pause-short, and unit-sched kills it (section 5.2). Rows m14, m16, m20, m21, m22 and m26 were
 proved equivalent again in 204 to 699 seconds. The proof of m29 was stopped
 after 11 minutes, with 39 of its partitions proved, so that the rows could
 finish in the time available. Row m29 was therefore not proved again on this
@@ -390,7 +390,7 @@ qld_share to it.
    m30  qld_seq.sv:385           datapath  flip-constant        top-z64-random          killed      Assertion a_take_b_written
    m31  qld_queues.sv:173        control   flip-constant        top-z64-random          killed      Assertion a_head_entry_valid
    m32  qld_share.sv:727         control   invert-condition     top-z64c3-latency-soft  killed      PERF_CYCLES against the cycle count
-   m33  qld_sched_bank.sv:123    control   invert-condition     top-chase-pause-short   killed      Issue rate over the paused loads
+   m33  qld_sched_bank.sv:123    control   invert-condition     unit-sched              killed      Take of a given-up chase state
    m34  qld_llrmap.sv:252        control   invert-condition     top-z64-sense-faults    killed      Status record against the model
    m35  qld_vnu.sv:282           datapath  drop-reset           unit-vnu                waived
    m36  qld_share.sv:230         datapath  and-or               top-z64c3-latency-soft  killed      Issue counters disagree
@@ -507,8 +507,8 @@ of m29 not equivalent.
 5.2 Resolved Survivors
 ----------------------
 
-Row m33 survives on the RTL of commit 976d18b (see the end of this section).
-Row m28 is killed by a test written after the first run, and row m29 is
+Row m33 is killed by unit-sched on the RTL of commit 976d18b (see the end of
+this section). Row m28 is killed by a test written after the first run, and row m29 is
 proved equivalent. The rows of m29 and m33 in Tables 6
 and 7 give the results of this section, which were run on the RTL of commit
 4da5fa0 on the shared machine of section 4.1, at a load average between 14
@@ -557,10 +557,10 @@ give 93.6%, and the unchanged design spends 34 (known issue 16).
 On the RTL of commit 976d18b, whose scheduler holds passes and admits through
 qld_admit, row m33 survives top-chase-pause-short. With the fault the test
 read 93.6% issue over the 12 paused latency loads (all 12 abandoned), against
-its 90% target, and every other target of the test was met. A new test that
-kills the row on this RTL has not been written. By the rule of section 3.3 the
-row is left out of make mutants-ci while it survives, and make mutants fails
-on it.
+its 90% target, and every other target of the test was met. unit-sched checks
+that no pass takes the state of a chased pass that was given up, and with the
+fault that check fails, so make mutant-m33 kills the row with unit-sched in
+432 seconds, and its test column names unit-sched.
 
 Row m29 removes the reset of the flip delay line of qld_cnu. A pass total
 reads the last of its three stages, which holds the flip count of three
