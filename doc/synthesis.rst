@@ -227,10 +227,14 @@ Every worst path runs from paddr_i to the register file of qld_intake.
 3.3 Unit Layouts
 ----------------
 
-Table 6 gives the unit layouts on the present RTL, each run alone through
-make pnr-UNIT. The Commit column names the tree that each row ran on. Every
-unit but qld_seq has the same RTL at commits 4da5fa0, 76325d2, 040c81e and
-07eeaed, and qld_seq changed only its code-table macros at f5d12f0. 76325d2
+Table 6 gives the unit layouts, each run alone through make pnr-UNIT. The
+Commit column names the tree that each row ran on. Every unit but qld_seq has
+the same RTL at commits 4da5fa0, 76325d2, 040c81e and 07eeaed, and qld_seq
+changed only its code-table macros at f5d12f0. The scheduler rework that
+followed changed qld_sched (with qld_admit and qld_share inside it),
+qld_intake and qld_seq, so the rows of qld_sched and qld_intake are of the
+tree before it, and only qld_cnu, qld_vnu, qld_ctxmem, qld_perm, qld_out and
+qld_llrmap hold the present RTL. 76325d2
 adds the hold margin of section 2 to syn/config.mk, and 07eeaed lays out
 qld_seq at 40% and qld_cnu at build layout_rows4. make pnr as a whole has not
 been run, and its summary has not been produced. Slack is in picoseconds,

@@ -327,24 +327,10 @@ Table 5 assert the same scenarios at Z = 64.
                                 60, status bit, admissions and latency bound
    ===========================  ==================================================================
 
-5. Planned Cases
+5. Formal Proofs
 ================
 
-The cases of Table 7 are part of the plan but have no test yet.
-
-.. table:: Table 7. Planned cases
-
-   ============================================================  ==============================
-   Case                                                          Feature
-   ============================================================  ==============================
-   A chased load pauses for 2,000 cycles while bulk work runs    Chasing
-   Latency job arrives while two bulk contexts alternate         Latency class
-   ============================================================  ==============================
-
-6. Formal Proofs
-================
-
-6.1 Properties
+5.1 Properties
 --------------
 
 Five units are proved with SymbiYosys at small sizes. The properties of a unit
@@ -365,9 +351,9 @@ do not show, such as the place of one watched descriptor, the property module
 keeps that state itself, and invariants over the unit's own registers carry
 the induction.
 
-Table 8 lists the properties of each unit.
+Table 7 lists the properties of each unit.
 
-.. table:: Table 8. Proved properties
+.. table:: Table 7. Proved properties
 
    ==========  ===============================================================================
    Unit        Properties
@@ -402,10 +388,10 @@ Table 8 lists the properties of each unit.
                take pending, and a restore still running then is cancelled in the same cycle
    ==========  ===============================================================================
 
-Table 9 gives the assumptions. Each one is also an assertion in the Verilator
+Table 8 gives the assumptions. Each one is also an assertion in the Verilator
 builds.
 
-.. table:: Table 9. Input assumptions
+.. table:: Table 8. Input assumptions
 
    ==========  ===============================================================================
    Unit        Assumptions
@@ -434,10 +420,10 @@ proved. The RAMs of qld_ctxmem return a free value in every cycle
 admission keys and pick order cut to free values, and the qld_sched proof cuts
 the whole of qld_share, so every pick order and bucket level is covered.
 
-6.2 Runs
+5.2 Runs
 --------
 
-``make formal`` runs every task of Table 11 and every broken copy of Table 10,
+``make formal`` runs every task of Table 10 and every broken copy of Table 9,
 with work folders under obj/formal/, and ``make formal-UNIT-TASK`` runs one
 task. A proof by k-induction
 passes its base case and its induction step at the depth given, and a bounded
@@ -456,10 +442,10 @@ second pass of a job, a pass started from S, a restore overlapping a drain and
 a take that stops a restore.
 
 Each proof is also run against a copy of the RTL with one line broken, and
-``make formal-broken`` fails unless every copy fails its proof. Table 10 names
+``make formal-broken`` fails unless every copy fails its proof. Table 9 names
 the faults.
 
-.. table:: Table 10. Broken copies
+.. table:: Table 9. Broken copies
 
    ==========  =================================================  ==========================
    Unit        Fault in the copy                                  First property to fail
@@ -473,11 +459,11 @@ the faults.
                in flight
    ==========  =================================================  ==========================
 
-Table 11 gives the runs. Sizes are those of the sby files. The times are
+Table 10 gives the runs. Sizes are those of the sby files. The times are
 wall-clock times of single runs on the shared machine with other jobs running,
 so they vary by a factor of about two.
 
-.. table:: Table 11. Proof runs
+.. table:: Table 10. Proof runs
 
    ================  ===================================  ==================  ========  ==========  =======
    Task              Size                                 Mode                Time      Covers      CI
@@ -494,7 +480,7 @@ so they vary by a factor of about two.
 
 The cover tasks take 8 s to 89 s and the broken copies 6 s to 192 s.
 
-6.3 Limits
+5.3 Limits
 ----------
 
 The proofs are made at small sizes only, and each unit is proved alone
@@ -520,10 +506,10 @@ between a carry-save tree and the sum of its terms is hard for them. The same
 identity is asserted in every simulation (a_credit_conserved and
 p_credit_conserved), and the credit of each queue is proved without bound
 through p_queue_accounted.
-7. Coverage
+6. Coverage
 ===========
 
-7.1 Measurement
+6.1 Measurement
 ---------------
 
 ``make coverage`` builds every harness build and unit testbench again under
@@ -561,10 +547,10 @@ the first line of the range must still hold and the reason. The report fails
 when that text is no longer there or the range holds no point, so an exclusion
 never moves onto other code when a file changes.
 
-7.2 Units
+6.2 Units
 ---------
 
-The figures of Table 12 were measured by ``make coverage`` on commit 7512ad6,
+The figures of Table 11 were measured by ``make coverage`` on commit 7512ad6,
 whose RTL is that of commit 040c81e, before qld_admit was split out of
 qld_sched. They have not yet been measured on the present RTL of commit
 976d18b, whose coverage run had built three of its six harness builds when this
@@ -572,7 +558,7 @@ section was written. The units marked with an asterisk have changed since
 commit 040c81e, so their figures are not final, and qld_admit has no figure
 yet.
 
-.. table:: Table 12. Line and branch coverage per unit
+.. table:: Table 11. Line and branch coverage per unit
 
    ==================  ===============  ==============  ==========
    Unit                Lines            Branches        Excluded
@@ -603,10 +589,10 @@ whose deficit lies more than 32,768 slots per unit of weight below zero, which
 no test reaches. In qld_sched, a bad descriptor popped by admission in the
 cycle of an abort of its own queue was not reached.
 
-The exclusions are given in Table 13. The three ranges of qld_share.sv hold
+The exclusions are given in Table 12. The three ranges of qld_share.sv hold
 the same functions as before, which now stand further down the file.
 
-.. table:: Table 13. Excluded code points
+.. table:: Table 12. Excluded code points
 
    =======================  ==========  ======================================================
    File                     Lines       Reason
@@ -625,7 +611,7 @@ the same functions as before, which now stand further down the file.
                                         from a function
    =======================  ==========  ======================================================
 
-7.3 Cover Points
+6.3 Cover Points
 ----------------
 
 The functional cover points are cover property statements in modules of
@@ -636,10 +622,10 @@ qld_sched and qld_cover_seq the ports of qld_seq. Verilator counts each with
 the merged data. qld_sched keeps the abort, context-table, pass and decision
 ports that qld_cover_sched watches after qld_admit was split out of it, and a
 held pass starts only after the decision of the pass before it, so the
-scheduler points keep their meaning. Table 14 gives every point and its result
+scheduler points keep their meaning. Table 13 gives every point and its result
 in the run on commit 7512ad6.
 
-.. table:: Table 14. Functional cover points
+.. table:: Table 13. Functional cover points
 
    ===========================  =========  ==================================================  ===========
    Cover point                  Module     Hit when                                            Result
@@ -698,18 +684,18 @@ harness reads PERF_HELD at the end of every share window, and cp_held_pass was
 hit 9 times in top-share alone, run on the z64c3 coverage build with the
 options of Table 5. The other points have not been run on that commit.
 
-7.4 Run Time
+6.4 Run Time
 ------------
 
 ``make coverage`` runs outside CI, because it needs about 7,000 CPU seconds,
 which is about an hour on two cores. Nearly all of it is spent compiling the
-instrumented C++. Table 15 gives the times measured on the shared 8-core
+instrumented C++. Table 14 gives the times measured on the shared 8-core
 machine. The first five rows are from the run on commit 7512ad6, made with at
 most three compiler or simulator jobs at once and a load average near 20. The
 run was not measured end to end in one go, because the builds were made in two
 batches before the last run of the tests.
 
-.. table:: Table 15. Run time of make coverage
+.. table:: Table 14. Run time of make coverage
 
    ==================================================  ===========  ==========
    Step                                                Wall (s)     CPU (s)
