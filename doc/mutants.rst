@@ -314,12 +314,11 @@ machine of two cores, and .ci/run was not run whole.
 The latest run was made on the RTL of commit 976d18b with make -k -j4
 mutants-ci MUTANT_RECORD=1 (section 3.3). Every other row that was listed as
 killed was killed again, by the check that Table 6 names. Row m33 survived
-top-chase-pause-short, and unit-sched kills it (section 5.2). Rows m14, m16, m20, m21, m22 and m26 were
-proved equivalent again in 204 to 699 seconds. The proof of m29 was stopped
-after 11 minutes, with 39 of its partitions proved, so that the rows could
-finish in the time available. Row m29 was therefore not proved again on this
-RTL, and its status rests on the proof at commit 4da5fa0. qld_cnu and
-qld_cnu_stage are unchanged since then, but qld_pkg has changed. The waived
+top-chase-pause-short, and unit-sched kills it (section 5.2). Rows m14, m16,
+m20, m21, m22 and m26 were proved equivalent again in 204 to 699 seconds. The
+proof of m29 was stopped in that run after 11 minutes, so that the rows could
+finish in the time available, and make mutant-prove-m29 was then run alone on
+the same RTL, where it proved the row equivalent in 978 seconds. The waived
 rows m25 and m35 were not run.
 
 The six register-file rows of qld_intake (m02, m05, m07, m10, m12 and m15) had
@@ -403,7 +402,9 @@ Table 7 sums the rows by unit. Every unit's own tests pass, so every unit is
 in MUTANT_UNITS. The time is what its share of make mutants-ci took in the run
 of section 3.3 at commit 976d18b, summed over its rows and proofs as run.sh
 and prove.sh print them. The rows ran four at a time, so the sum exceeds the
-wall-clock time of the run. The proof of m29 was stopped, so qld_cnu has no time.
+wall-clock time of the run. The proof of m29 was stopped in that run, and row
+m33 ran there against its earlier test, so the times of both are those of
+their later runs alone.
 
 .. table:: Table 7. Results and mutants-ci time by unit
 
@@ -417,12 +418,12 @@ wall-clock time of the run. The proof of m29 was stopped, so qld_cnu has no time
    qld_ctxmem          1       0           1       0         0           204
    qld_llrmap          2       2           0       0         0           147
    qld_vnu             2       1           0       1         0           211
-   qld_cnu             1       0           1       0         0       stopped
+   qld_cnu             1       0           1       0         0           978
    qld_seq             1       1           0       0         0            56
    qld_queues          1       1           0       0         0           212
    qld_share           2       2           0       0         0           114
-   qld_sched_bank      1       0           0       0         1            93
-   Total              30      20           7       2         1          5343
+   qld_sched_bank      1       1           0       0         0           432
+   Total              30      21           7       2         0          6660
    ===============  ====  ======  ==========  ======  ========  ============
 
 5. Survivors
