@@ -71,9 +71,10 @@ names the make target that measured it.
         rework and takes about three hours                the whole block of 3,087,145 cells as one network on one core,
                                                           and it was not run again. qld_admit, the admission, round,
                                                           held-pass and bucket logic of qld_share and qld_sched, and the
-                                                          SCHED_STATUS read path have no full-size timing. The paths most
-                                                          at risk are the owed matrix into the pass pick, the debt product
-                                                          of the bucket and the waiting-cap compare
+                                                          SCHED_STATUS read path are timed only at the layout build before
+                                                          placement (make synth-layout, +410.7 ps at WC). The paths most at
+                                                          risk at full size are the owed matrix into the pass pick, the
+                                                          debt product of the bucket and the waiting-cap compare
    14   make elab runs at the layout and z64 builds in    Yosys takes about nine minutes on qld_cnu alone at Z = 256, so the
         CI                                                default build is checked by make elab-default outside CI
    15   qld_sched is proved only to 24 cycles, and the    k-induction of qld_sched needs invariants over the context table,

@@ -199,28 +199,31 @@ table is looked up in two halves of 2,176 bits.
 3.2 Layout Build
 ----------------
 
-Table 5 gives three runs of make synth-layout. The first was made on the
+Table 5 gives four runs of make synth-layout. The first was made on the
 tree at commit 44b9f2e with this flow set-up and the FLOP_BITS parameter
 applied. The second was made on commit e804d9f, which adds any-row lanes,
 holds, soft loads, input checks, queue abort and the register periphery. The
 difference of 52,877 cells belongs to all of these together, because no run
 was made between them. The third was made on commit f5d12f0, as part of make
-gls-top, with the code tables of qld_seq in fakeram7_128x64. It ran on a
-loaded machine beside four layouts, which explains its run time.
+gls-top, with the code tables of qld_seq in fakeram7_128x64. The fourth was
+made on commit 976d18b, which holds the reworked scheduler (qld_admit, the
+reserve bit, held passes and the bucket debt), again as part of make gls-top.
+The last two ran on a loaded machine beside four layouts, which explains
+their run times.
 
 .. table:: Table 5. Layout-build synthesis (make synth-layout)
 
-   ============================  ==================  ==================  ==================
-   Item                          44b9f2e             e804d9f             f5d12f0
-   ============================  ==================  ==================  ==================
-   Cells                         128,576             181,453             180,001
-   Flops                         22,712              29,790              29,788
-   Macros                        12 fakeram7_128x64  4 fakeram7_128x64   22 fakeram7_128x64
-                                 38 fakeram7_64x21   38 fakeram7_64x21   38 fakeram7_64x21
-   Standard-cell and macro area  24,341 um2          32,824 um2          35,145 um2
-   Worst setup slack at WC       +587 ps             +469.7 ps           +434.1 ps
-   Run time and peak memory      8 min, 0.6 GB       7 min, 0.9 GB       42 min, 0.9 GB
-   ============================  ==================  ==================  ==================
+   ============================  ==================  ==================  ==================  ==================
+   Item                          44b9f2e             e804d9f             f5d12f0             976d18b
+   ============================  ==================  ==================  ==================  ==================
+   Cells                         128,576             181,453             180,001             182,958
+   Flops                         22,712              29,790              29,788              29,909
+   Macros                        12 fakeram7_128x64  4 fakeram7_128x64   22 fakeram7_128x64  22 fakeram7_128x64
+                                 38 fakeram7_64x21   38 fakeram7_64x21   38 fakeram7_64x21   38 fakeram7_64x21
+   Standard-cell and macro area  24,341 um2          32,824 um2          35,145 um2          35,497 um2
+   Worst setup slack at WC       +587 ps             +469.7 ps           +434.1 ps           +410.7 ps
+   Run time and peak memory      8 min, 0.6 GB       7 min, 0.9 GB       42 min, 0.9 GB      46 min, 0.7 GB
+   ============================  ==================  ==================  ==================  ==================
 
 Every worst path runs from paddr_i to the register file of qld_intake.
 
@@ -337,7 +340,10 @@ pass_start_i through the slot issue logic to seq_ready_next_o without a flop.
 In qld_top this is one cycle from the pass_start flop of qld_sched through
 qld_seq and back into the pick of qld_sched. The unit layouts do not time it
 whole (section 4). make synth-layout does, before placement, and the worst
-path of the block has +434.1 ps there (Table 5, commit f5d12f0).
+path of the block has +434.1 ps there (Table 5, commit f5d12f0). From commit
+976d18b on, seq_ready_next_o is formed from registers of qld_seq alone, so
+the path ends at the flops of qld_seq and no longer returns to qld_sched in
+the same cycle.
 
 3.4 Gate Level
 --------------
@@ -421,6 +427,12 @@ make gls-top passed again on commit f5d12f0, on the netlist of the third run
 of Table 5, whose code tables of qld_seq are split over three rows of
 fakeram7_128x64. All seven jobs matched the model in 964 cycles and 71 output
 beats, as before. The reset run of make gls was not repeated on that netlist.
+make gls ran again on commit 976d18b, on the netlist of the fourth run of
+Table 5, which holds the reworked scheduler. All seven jobs matched the model
+in 1,091 cycles and 71 output beats, with every control output known from
+reset. The cycle count differs from that of the earlier runs because the
+scheduler orders the passes of the two contexts differently. The reset run
+that follows kept every control output known for 2,000 cycles.
 
 To show that the comparison can fail, the top-level test of commit acc831b was
 run once on the same netlist with a copy of the vectors kept outside the

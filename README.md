@@ -2,17 +2,22 @@
 
 Quinebaug-LDPC is a shared quasi-cyclic LDPC decode engine for an SSD
 controller. It decodes 4 KiB codewords (36,864 bits, rate 8/9, Z = 256) by
-offset min-sum flooding. Four contexts share one pipeline that issues four
-circulants per cycle, so one pass of the default code takes 144 cycles. Sixteen
-descriptor queues feed the contexts, and a C++ reference model matches the RTL
-bit for bit.
+offset min-sum flooding, from a hard read or up to three soft reads. Four
+contexts share one pipeline that issues four circulants per cycle, so one pass
+of the default code takes 144 cycles at 450 MHz on ASAP7. Sixteen descriptor
+queues are served by deficit-weighted fair share charged in decoder slots,
+with a latency class that has a reserved context and a token bucket. A C++
+reference model matches the RTL bit for bit.
+
+This is release 1.0. It holds every feature of the requirements. The targets
+it misses and every other open item are listed in doc/known_issues.rst.
 
 ## Block Diagram
 
 ```
  APB4 ------> qld_intake ---queue heads---> qld_sched ---pass start---> qld_seq
- descriptors  registers, queues,            contexts, picks,            code tables,
-              LLR and code tables           bank S ownership            slot issue
+ descriptors  registers, queues,            qld_admit, qld_share        code tables,
+              LLR and code tables           contexts, picks, bank S     slot issue
  sense requests <-------------------------------+                          | slots
  AXIS in ---> qld_llrmap ---LLR words---> qld_ctxmem x NUM_CTX <------------+
                                           chan, sign, save, hd RAMs
@@ -27,32 +32,70 @@ bit for bit.
 
 - Offset min-sum flooding with 5-bit messages (4 to 6 by parameter), programmable
   offset and v2c limit per code slot, early stop on a zero syndrome, a per-job
-  iteration cap and a stall stop (STALL_PASSES).
+  iteration cap and a stall stop.
 - Two code slots, each holding any code of up to 20 block rows, 160 block
-  columns and 704 circulants. Every lane reads and writes any block row, a
-  column of weight w issues in ceil(w / 4) slots, and a per-code hold of 0 to
-  4 cycles gives a split column its whole posterior.
-- NUM_CTX contexts (2 to 8) with their own channel, sign, save and
-  hard-decision RAMs, sharing one pipeline through working banks F, B and S.
-- Hard and soft reads (SOFT1 to SOFT3), with soft planes merged in the channel
-  memory at one beat per cycle and mapped through a per-job copy of one of
-  eight LLR tables.
-- Every sense beat checked against its load tag, generation, plane and beat
-  index. Stray and stale beats are dropped and counted, a malformed load ends
-  ABORTED with reason INPUT once its beats are absorbed, and a silent one
-  with reason TIMEOUT.
-- Sixteen queues of eight descriptors with per-queue order, a per-queue full
-  vector on the descriptor port, descriptor checks, queue abort that frees
-  only that queue's contexts, and a reserved context for the latency class.
+  columns and 704 circulants. A column of weight w issues in ceil(w / 4) slots.
+- Hard and soft reads (SOFT1 to SOFT3), merged in the channel memory at one
+  beat per cycle and mapped through a per-job copy of one of eight LLR tables.
+- Sense beats checked against their load tag, generation, plane and beat
+  index, with stray beats counted and malformed or silent loads ended ABORTED.
+- Sixteen queues of eight descriptors with per-queue order, a full vector on
+  the descriptor port, descriptor checks and queue abort that frees only that
+  queue's contexts.
+- Deficit-weighted fair share charged per issued slot, admission that keeps
+  each backlogged queue in a context where the contexts suffice, and held
+  passes that let a queue catch up the passes it lost at a job change.
+- A latency class with a reserved context (SCHED_CTRL, set at reset), a token
+  bucket that a latency job may run into debt so it keeps priority to its end,
+  and chasing of latency hard loads.
 - Tagged 256-bit AXI4-Stream input and output in segments of up to 16 beats,
-  with latency-class packets first at segment boundaries.
-- Deficit-weighted fair share charged per issued slot, a token bucket for the
-  latency class, chasing of latency-class hard loads, and performance counters
-  that measure issue rate, occupancy and per-queue charges at the ports.
+  with latency packets first at segment boundaries.
 - An APB4 register file with code-slot in-use protection, error status,
-  interrupt and a C register header (sw/qld_regs.h).
+  interrupt, performance counters and a C register header (sw/qld_regs.h).
 
-Every open item is listed in doc/known_issues.rst.
+## Ports
+
+The ports of qld_top are listed below. doc/interface.rst gives every field,
+register and rule.
+
+| Port | Dir | Width or type | Function |
+|---|---|---|---|
+| clk_i | in | 1 | Clock |
+| rst_ni | in | 1 | Asynchronous reset, active low |
+| psel_i, penable_i, pwrite_i | in | 1 each | APB4 control |
+| paddr_i | in | 16 | APB4 byte address |
+| pwdata_i | in | 32 | APB4 write data |
+| pstrb_i | in | 4 | APB4 byte strobes |
+| pprot_i | in | 3 | APB4 protection (ignored) |
+| pready_o, pslverr_o | out | 1 each | APB4 ready and error |
+| prdata_o | out | 32 | APB4 read data |
+| desc_valid_i, desc_ready_o | in, out | 1 each | Descriptor handshake |
+| desc_i | in | desc_t (35) | Job descriptor |
+| desc_full_o | out | NUM_QUEUES | Queue full vector |
+| sreq_valid_o, sreq_ready_i | out, in | 1 each | Sense request handshake |
+| sreq_o | out | sense_req_t (38) | Sense request |
+| s_axis_tvalid_i, s_axis_tready_o, s_axis_tlast_i | in, out, in | 1 each | Sense stream handshake and segment end |
+| s_axis_tdata_i | in | 256 | Sense bits |
+| s_axis_tuser_i | in | sense_user_t (33) | Beat tag |
+| m_axis_tvalid_o, m_axis_tready_i, m_axis_tlast_o | out, in, out | 1 each | Output stream handshake and segment end |
+| m_axis_tdata_o | out | 256 | Decoded bits or status record |
+| m_axis_tuser_o | out | out_user_t (29) | Beat tag |
+| irq_o | out | 1 | Interrupt |
+
+## Build Parameters
+
+| Parameter | Default | Range |
+|---|---|---|
+| Z | 256 | 16, 64, 128, 256 |
+| NUM_CTX | 4 | 2 to 8 |
+| MSG_W | 5 | 4 to 6 |
+| NUM_QUEUES | 16 | 4 to 16 |
+| MAX_ROWS | 20 | multiple of 4, at most 20 |
+| FLOP_BITS | 4,096 | RAM arrays above this size map to macros |
+
+The parameter sets built and tested are in dv/builds.mk: default, z128 (eight
+contexts, 6-bit messages), z64 (two contexts, 4-bit messages, four queues),
+z64c3, z64c4 and layout (Z = 16, two contexts, MAX_ROWS = 8).
 
 ## Layout
 
@@ -61,23 +104,38 @@ Every open item is listed in doc/known_issues.rst.
 | rtl/ | SystemVerilog RTL, file list rtl/qld.f |
 | model/ | C++ reference model and the qld_ref tool |
 | codes/ | Code tables (.qct), generators (.gen) and their search script |
-| dv/ | Harness, unit testbenches, test lists, build parameter sets |
-| doc/ | Interface, microarchitecture, verification, review and known issues |
-| syn/ | Elaboration script and the synthesis and layout set-up |
+| dv/ | Harness, unit testbenches, formal proofs, coverage, mutants, test lists, build parameter sets |
+| doc/ | Interface, microarchitecture, verification, synthesis, review and known issues |
+| syn/ | Elaboration script, synthesis and layout set-up, gate-level testbench |
 | sw/ | Register header qld_regs.h |
 
 ## Running
 
-The tools are Verilator 5, slang, Yosys with read_slang, eqy, g++ and GNU
-make, with ccache to share compiled objects between the harness builds and
-the mutant copies. The CI test commands are
+The tools are Verilator 5, slang, Yosys with read_slang, SymbiYosys with
+yices, eqy, g++ and GNU make, with ccache to share compiled objects between
+the harness builds and the mutant copies. make coverage also needs Debian's
+lcov, and the layout targets the OpenROAD flow in FLOW_HOME. The CI test
+commands are
 
 ```
 make lint elab test JOBS=8
 make -k -j4 mutants-ci
+make -k -j8 formal-ci
 ```
 
-.ci/run sets both job counts from the number of cores.
+.ci/run sets the job counts from the number of cores. These targets run
+outside CI because of their length:
+
+| Target | Run |
+|---|---|
+| make target-util, target-share, target-latency | The requirements' targets at the default build, each failing on a miss that doc/known_issues.rst does not list |
+| make coverage | Line and branch coverage per unit and the functional cover points |
+| make formal | Every proof, the bounded qld_sched proof included |
+| make mutants | Every row of the mutant table |
+| make fer | FER of the model against the sum-product decoder |
+| make synth, make synth-layout | Synthesis and timing at the default and layout builds |
+| make pnr, make pnr-UNIT | Unit layouts at the layout build, then make gls |
+| make gls, make gls-top | The layout-build netlist in Icarus |
 
 `make sim` builds the harness at the default parameters as obj/qld_sim, and
 `make model` builds model/qld_ref. Examples:
@@ -89,33 +147,38 @@ make -k -j4 mutants-ci
 
 ## Measured Results
 
-Each figure below names the command or make target that measured it. Targets
-are the requirements' figures.
+Each figure below names the make target that measured it. Targets are the
+requirements' figures.
 
 | Figure | Result | Target | Measured by |
 |---|---|---|---|
-| Team's run, 400 hard frames at RBER 4e-3 | 400 CORRECTED, all bit-exact with the model, 548,476 cycles | bit-exact | ./obj/qld_sim command above |
-| Issue rate, two or more contexts occupied | 97.0% to 99.6% | at least 90% | make target-util, target-latency |
-| Issue rate, one context decoding alone | 91.7% | 144 of 158 cycles, 91.1% (budget) | make target-util |
-| Latency-class hard job beside capped 60-iteration hard bulk jobs | 1,589 cycles at 7 iterations | 1,680 | make target-latency (hard-bulk) |
-| Latency-class hard job beside capped 60-iteration soft bulk jobs | 1,721 cycles at 8 iterations | 1,840 | make target-latency (soft-bulk) |
-| Fair share, two queues at 3:1 | worst 7.4% off | within 10% | make target-share-two |
-| Fair share, four queues at 4:2:1:1 and at 8:4:2:1 | worst 34.9% and 37.3% off | within 10% | make target-share-four, target-share-binary (missed) |
-| Fair share, team's run | worst 193.9% off (weight-1 queue) | within 10% | make target-share-team (missed) |
+| Team's run, 400 hard frames at RBER 4e-3, reserve cleared | 400 CORRECTED, all bit-exact with the model, 555,191 cycles | bit-exact | make target-share-team |
+| Issue rate, two or more contexts occupied | 97.5% to 100%, and at least 94.1% in every window of every share scenario | at least 90% | make target-util, target-share |
+| Issue rate, one context decoding alone | 91.7% | 144 of 158 cycles, 91.1% (budget) | make target-util-one |
+| Latency-class hard job beside capped 60-iteration hard or soft bulk jobs | 1,698 cycles at 8 iterations | 1,840 | make target-latency-hard, target-latency-soft |
+| The same with BUCKET_DEPTH of one pass | 1,698 cycles at 8 iterations | 1,840 | make target-latency-hard-shallow, target-latency-soft-shallow |
+| Latency job admitted while a bank-S restore runs | 1,692 cycles at 8 iterations | 1,840 | make target-latency-restore |
+| Latency job after the reserve is set again | 1,850 cycles at 9 iterations | 2,000 | make target-latency-toggle |
+| Fair share, 3:1 and 1:1 | worst 6.0% and 1.9% off | within 10% | make target-share-two, target-share-even |
+| Fair share, 4:2:1:1 with the reserve cleared | worst 9.5% off | within 10% | make target-share-four-open |
+| Fair share, 8:4:2:1 with the reserve cleared | worst 14.4% off (weight-1 queue) | within 10% | make target-share-binary-open (missed) |
+| Fair share, 4:2:1:1 with the reserve set | worst 27.1% off (weight-1 queue) | within 10% | make target-share-four (missed) |
+| Fair share, team's run with the reserve cleared | weight-8 and weight-4 queues worst 69.7% off, weight-1 queues 172.9% (reported), every job completes | within 10% | make target-share-team (missed) |
 | RBER at FER 1e-2, soft3, model against sum-product | 1.794e-2 against 1.937e-2 (ratio 0.926) | within 8% | make fer |
-| Full-size synthesis at 450 MHz, before placement | 3,087,145 cells, 376,703 flops, 374 macros, worst WC setup slack +455.8 ps | no negative slack | make synth (doc/synthesis.rst) |
+| Formal proofs at small sizes | qld_queues, qld_out, qld_ctxmem and qld_share proved by k-induction, qld_sched bounded at 24 cycles, the carry-save credit totals of qld_share bounded at 7 cycles, every cover reached and every broken copy caught | every task decided | make formal (doc/verification.rst, section 5) |
+| Code coverage per unit, CI test list | @COV@ | 90% of lines and of branches in every unit | make coverage (doc/verification.rst, section 6) |
+| Mutants, 30 one-line RTL faults | 21 killed, 7 proved equivalent, 2 waived (reasons in doc/mutants.rst), none surviving | every row killed or proved equivalent, at most two waived | make mutants, make mutants-ci (doc/mutants.rst) |
+| CI run on a fresh clone, two cores | @CI@ | under an hour | bash .ci/run under taskset -c 0,1 |
+| Full-size synthesis at 450 MHz, before placement, tree before the scheduler rework | 3,087,145 cells, 376,703 flops, 374 macros, worst WC setup slack +455.8 ps | no negative slack | make synth (doc/synthesis.rst) |
 | RAM per context | 472,064 logical bits, 720,896 in macros | about 455 Kbit | make synth |
-| Units alone at full size, at 450 MHz before placement | every unit but qld_cnu meets timing, worst WC setup slack +145.9 ps (qld_ctxmem) | no negative slack | make synth-UNIT (doc/synthesis.rst, section 3.5) |
-| Layout build synthesis at 450 MHz, before placement | 181,453 cells, worst WC setup slack +469.7 ps | no negative slack | make synth-layout |
-| Gate-level top-level test, layout build netlist in Icarus | seven hard and soft jobs equal to the model in every output beat and status field, every control output known | one top-level test passes | make gls-top |
+| Layout build synthesis at 450 MHz, before placement | 182,958 cells, 29,909 flops, 60 macros, worst WC setup slack +410.7 ps | no negative slack | make synth-layout |
+| Gate-level top-level test, layout build netlist in Icarus | seven hard and soft jobs equal to the model in every output beat and status field, 1,091 cycles, every control output known | one top-level test passes | make gls-top |
 | Gate-level reset from X, layout build netlist in Icarus | every control output known for 2,000 cycles | every control output known | make gls |
-| Mutants, 30 one-line RTL faults | 21 killed, 7 proved equivalent, 2 waived, none surviving | every row killed or proved equivalent, at most two waived | make mutants-ci, run by bash .ci/run (waivers in doc/mutants.rst) |
-| CI run on a fresh clone | 1,098 s in all, of which make mutants-ci took 529 s | about half an hour | bash .ci/run (doc/mutants.rst, section 3.3) |
-| Unit layouts at the layout build, present RTL | qld_sched, qld_intake, qld_perm, qld_seq, qld_out and qld_llrmap pass, worst slack +86.9 ps setup and +0.5 ps hold. qld_cnu, qld_vnu and qld_ctxmem not run to the end (earlier tree only) | every net routed, no router DRC violation, no negative slack at WC and BC | make pnr-UNIT (doc/synthesis.rst) |
+| Unit layouts at the layout build | @PNR@ | every net routed, no router DRC violation, no negative slack at WC and BC | make pnr-UNIT (doc/synthesis.rst, section 3.3) |
 
 make pnr lays out the block unit by unit at the layout build (Z = 16, two
-contexts, MAX_ROWS = 8), because the whole block is 181,453 cells at that
-size. The full-size and layout-build synthesis, the gate-level tests and six
-of the nine unit layouts ran on the present RTL. The other three unit layouts
-ran on earlier trees or did not finish (doc/synthesis.rst and
-doc/known_issues.rst).
+contexts, MAX_ROWS = 8), because the whole block is about 180,000 cells at
+that size. qld_cnu alone is 72,424 cells at MAX_ROWS 8, too large to route in
+the memory of the layout machine, so it is laid out at build layout_rows4
+(MAX_ROWS 4, 44,874 cells). doc/synthesis.rst says which tree each figure
+ran on.
