@@ -122,6 +122,13 @@ names the make target that measured it.
                                                           instrumented C++, which is about an hour on two cores
    25   Cover point cp_class_change_busy is not hit       No harness option changes the class of a queue that holds jobs.
                                                           The harness programs each class once before traffic
+   26   .ci/run takes more than an hour on two cores      On a fresh clone pinned to two otherwise idle cores (taskset -c
+                                                          0,1), make lint elab test took 2,043 s. make mutants-ci then runs
+                                                          one row at a time there, and its seven equivalence proofs alone
+                                                          take about half an hour (m29 703 s, the qld_out rows 160 to 330 s
+                                                          each), so the whole run is estimated at 90 to 120 minutes. The
+                                                          rows could share harness builds, or run two at a time on two
+                                                          cores, but neither has been done or measured
    ===  ================================================  ==================================================================
 
 2. Fair Share
