@@ -96,12 +96,13 @@ names the make target that measured it.
                                                           Icarus runs about ten cycles a second on the 181,453 cells of the
                                                           layout build. The routed unit netlists of make pnr are not
                                                           simulated
-   19   make pnr has not run to the end, and four unit   qld_cnu, qld_vnu, qld_ctxmem and qld_seq did not finish detailed
-        layouts have not finished on the present RTL      route on the shared machine (doc/synthesis.rst, section 3.3). The
-                                                          best figures are global route for qld_ctxmem (+548.9 ps setup,
+   19   Four unit layouts have not finished on the        qld_cnu, qld_vnu, qld_ctxmem and qld_seq did not finish detailed
+        present RTL, so make pnr has not run to the       route on the shared machine (doc/synthesis.rst, section 3.3). The
+        end                                               best figures are global route for qld_ctxmem (+548.9 ps setup,
                                                           +30.3 ps hold) and qld_seq (+75.8 ps setup, +9.1 ps hold) and
                                                           clock tree synthesis for qld_cnu (+311.1 ps) and qld_vnu (+422.4
-                                                          ps). qld_sched and qld_intake passed only on the tree before the
+                                                          ps). qld_sched passes on the present RTL (make pnr-sched, +67.1 ps
+                                                          setup at WC). qld_intake passed only on the tree before the
                                                           scheduler rework. qld_perm, qld_out and qld_llrmap passed on RTL
                                                           that has not changed since
    20   qld_cnu is laid out at MAX_ROWS 4                 qld_cnu is 72,424 cells at the layout build (MAX_ROWS 8), too
@@ -111,24 +112,20 @@ names the make target that measured it.
    21   The code tables of qld_seq are not yet shown to   Each table now takes nine fakeram7_128x64 macros, and qld_seq
         lay out at the common utilization                 passed placement and global route at a 40% core, but its detailed
                                                           route has not finished (make pnr-seq)
-   22   syn/report.py has not read a finished layout      The reader was shortened and checked on make synth-layout and on
-                                                          broken copies of its reports, but no layout finished after the
-                                                          change, so its final-stage path has not run
-   23   make coverage has no figures on the present RTL   The run on the reworked scheduler did not finish in the time
+   22   make coverage has no figures on the present RTL   The run on the reworked scheduler did not finish in the time
                                                           available, so the per-unit table of doc/verification.rst (section
                                                           6) is that of the tree before the rework, where every unit had
                                                           at least 90% of lines and branches, and qld_admit has no figure
-   24   make coverage runs outside CI                     It needs about 7,000 CPU seconds, nearly all of it compiling
+   23   make coverage runs outside CI                     It needs about 7,000 CPU seconds, nearly all of it compiling
                                                           instrumented C++, which is about an hour on two cores
-   25   Cover point cp_class_change_busy is not hit       No harness option changes the class of a queue that holds jobs.
+   24   Cover point cp_class_change_busy is not hit       No harness option changes the class of a queue that holds jobs.
                                                           The harness programs each class once before traffic
-   26   .ci/run takes more than an hour on two cores      On a fresh clone pinned to two otherwise idle cores (taskset -c
-                                                          0,1), make lint elab test took 2,043 s. make mutants-ci then runs
-                                                          one row at a time there, and its seven equivalence proofs alone
-                                                          take about half an hour (m29 703 s, the qld_out rows 160 to 330 s
-                                                          each), so the whole run is estimated at 90 to 120 minutes. The
-                                                          rows could share harness builds, or run two at a time on two
-                                                          cores, but neither has been done or measured
+   25   .ci/run takes more than an hour on two cores      On a fresh clone pinned to two otherwise idle cores (taskset -c
+                                                          0,1), .ci/run passed in 4,604 s: make lint elab test 2,043 s, make
+                                                          mutants-ci 2,503 s and make formal-ci 57 s. mutants-ci runs one
+                                                          row at a time there, and its seven equivalence proofs take about
+                                                          half of its time (m29 703 s). The rows could share harness builds,
+                                                          or run two at a time on two cores, but neither has been done
    ===  ================================================  ==================================================================
 
 2. Fair Share

@@ -302,8 +302,14 @@ of wall-clock time and ended with errors, because the proof of m29 was stopped
 and row m33 survived (section 4.1). The proofs of the qld_out rows took 467 to
 699 seconds each under that load, against 106 to 239 seconds at e4da1a7. The
 z64, z64c3 and unit rows took 54 to 436 seconds, and the register-file rows,
-now at the z64 build, 56 to 325 seconds. make mutants-ci was not timed on a
-machine of two cores, and .ci/run was not run whole.
+now at the z64 build, 56 to 325 seconds.
+
+On commit 2b7c710, with the same RTL and m33 against unit-sched, bash .ci/run
+on a fresh clone pinned to two otherwise idle cores (taskset -c 0,1) passed in
+4,604 seconds, of which make mutants-ci took 2,503 seconds with one row at a
+time. On the same commit, make -k -j4 mutants-ci on six cores of the shared
+machine passed in 926 seconds, with every killed row killed and every
+equivalent row proved.
 
 4. Results
 ==========
@@ -544,7 +550,7 @@ that assert the issue and latency targets, and top-share, a known failure,
 failed with and without it. At the default build, make target-util and
 target-latency passed with the fault and met every target. Their worst
 latencies (1,589 cycles against 1,680 and 1,721 against 1,840) equal those of
-known issue 2. top-chase-pause, whose latency loads pause for 2,000 cycles,
+the restore item then on the known-issues list. top-chase-pause, whose latency loads pause for 2,000 cycles,
 read 90.4% issue over the pauses with the fault and 96.6% without it, and met
 its 90% target both ways. A new test, top-chase-pause-short, was therefore
 written from the interface specification. It pauses twelve latency loads for
@@ -553,7 +559,7 @@ bulk contexts decode through the pauses, and asserts the 90% issue target over
 the pauses. The unchanged design reads 93.2% and the mutant 88.0%, so make
 mutant-m33 kills the row in 118 seconds. Note that section 8.3 of the
 interface specification allows a pause at most 32 idle cycles, which would
-give 93.6%, and the unchanged design spends 34 (known issue 16).
+give 93.6%, and the unchanged design then spent 34.
 
 On the RTL of commit 976d18b, whose scheduler holds passes and admits through
 qld_admit, row m33 survives top-chase-pause-short. With the fault the test

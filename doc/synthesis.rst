@@ -235,9 +235,11 @@ Commit column names the tree that each row ran on. Every unit but qld_seq has
 the same RTL at commits 4da5fa0, 76325d2, 040c81e and 07eeaed, and qld_seq
 changed only its code-table macros at f5d12f0. The scheduler rework that
 followed changed qld_sched (with qld_admit and qld_share inside it),
-qld_intake and qld_seq, so the rows of qld_sched and qld_intake are of the
-tree before it, and only qld_cnu, qld_vnu, qld_ctxmem, qld_perm, qld_out and
-qld_llrmap hold the present RTL. 76325d2
+qld_intake and qld_seq. qld_sched was laid out again on commit 976d18b, which
+holds the rework, on a machine shared with other builds, and its worst setup
+path at WC (+67.1 ps) runs from sched_cfg_i into the token bucket level of
+qld_share. The row of qld_intake is of the tree before the rework, and so are
+the logic of the qld_seq run and the rows of 76325d2. 76325d2
 adds the hold margin of section 2 to syn/config.mk, and 07eeaed lays out
 qld_seq at 40% and qld_cnu at build layout_rows4. make pnr as a whole has not
 been run, and its summary has not been produced. Slack is in picoseconds,
@@ -250,7 +252,7 @@ after detailed route with extracted parasitics.
    ==========  =======  ==============  ===========  ===  ========  =======  ========  =======
    qld_cnu     07eeaed  Global route    -            -    -         -        -         -
    qld_vnu     07eeaed  Global route    -            -    -         -        -         -
-   qld_sched   76325d2  Passed          19,472       0    +126.6    +36.8    +687.0    +30.6
+   qld_sched   976d18b  Passed          22,551       0    +67.1     +28.3    +672.9    +31.1
    qld_intake  4da5fa0  Passed          15,994       0    +291.4    +20.2    +736.6    +25.0
    qld_ctxmem  040c81e  Detailed route  -            -    -         -        -         -
    qld_perm    4da5fa0  Passed          10,888       0    +976.5    +0.5     +1276.6   +12.1
@@ -277,7 +279,7 @@ and from the log of the running step.
    ==========  ======  ======  ================  ================
    qld_cnu     44,874  none    Over 2 h 0 min    1.0 GB so far
    qld_vnu     28,639  none    Over 1 h 55 min   1.0 GB so far
-   qld_sched   16,313  none    40 min            5.7 GB
+   qld_sched   19,280  none    1 h 54 min        6.7 GB
    qld_intake  13,181  none    34 min            5.3 GB
    qld_ctxmem  21,043  21      Over 2 h 20 min   1.0 GB so far
    qld_perm     8,041  none    42 min            3.8 GB

@@ -169,15 +169,15 @@ requirements' figures.
 | Fair share, team's run with the reserve cleared | weight-8 and weight-4 queues worst 69.7% off, weight-1 queues 172.9% (reported), every job completes | within 10% | make target-share-team (missed) |
 | RBER at FER 1e-2, soft3, model against sum-product | 1.794e-2 against 1.937e-2 (ratio 0.926) | within 8% | make fer |
 | Formal proofs at small sizes | qld_queues, qld_out, qld_ctxmem and qld_share proved by k-induction, qld_sched bounded at 24 cycles, the carry-save credit totals of qld_share bounded at 7 cycles, every cover reached and every broken copy caught | every task decided | make formal (doc/verification.rst, section 5) |
-| Code coverage per unit, CI test list | On the tree before the scheduler rework, every unit at least 90% of lines and of branches (lowest 97.4% of branches, qld_share). 48 of 49 cover points hit, the held pass on the present RTL. The present RTL is not yet measured (known issue 23) | 90% of lines and of branches in every unit | make coverage (doc/verification.rst, section 6) |
+| Code coverage per unit, CI test list | On the tree before the scheduler rework, every unit at least 90% of lines and of branches (lowest 97.4% of branches, qld_share). 48 of 49 cover points hit, the held pass on the present RTL. The present RTL is not yet measured (known issue 22) | 90% of lines and of branches in every unit | make coverage (doc/verification.rst, section 6) |
 | Mutants, 30 one-line RTL faults | 21 killed, 7 proved equivalent, 2 waived (reasons in doc/mutants.rst), none surviving | every row killed or proved equivalent, at most two waived | make mutants, make mutants-ci (doc/mutants.rst) |
-| CI run on a fresh clone, two cores | make lint elab test 2,043 s, with 66 tests passed and 4 known failures. The whole run is estimated at 90 to 120 minutes (known issue 26) | under an hour | bash .ci/run under taskset -c 0,1 |
+| CI run on a fresh clone, two cores | passed in 4,604 s: make lint elab test 2,043 s (66 tests passed, 4 known failures), make mutants-ci 2,503 s, make formal-ci 57 s (known issue 25) | under an hour | bash .ci/run under taskset -c 0,1 |
 | Full-size synthesis at 450 MHz, before placement, tree before the scheduler rework | 3,087,145 cells, 376,703 flops, 374 macros, worst WC setup slack +455.8 ps | no negative slack | make synth (doc/synthesis.rst) |
 | RAM per context | 472,064 logical bits, 720,896 in macros | about 455 Kbit | make synth |
 | Layout build synthesis at 450 MHz, before placement | 182,958 cells, 29,909 flops, 60 macros, worst WC setup slack +410.7 ps | no negative slack | make synth-layout |
 | Gate-level top-level test, layout build netlist in Icarus | seven hard and soft jobs equal to the model in every output beat and status field, 1,091 cycles, every control output known | one top-level test passes | make gls-top |
 | Gate-level reset from X, layout build netlist in Icarus | every control output known for 2,000 cycles | every control output known | make gls |
-| Unit layouts at the layout build | qld_perm, qld_out and qld_llrmap pass on the present RTL, and qld_sched and qld_intake on the tree before the scheduler rework. qld_cnu (at MAX_ROWS 4), qld_vnu, qld_ctxmem and qld_seq have not finished detailed route (known issue 19) | every net routed, no router DRC violation, no negative slack at WC and BC | make pnr-UNIT (doc/synthesis.rst, section 3.3) |
+| Unit layouts at the layout build | qld_sched, qld_perm, qld_out and qld_llrmap pass on the present RTL (qld_sched worst +67.1 ps setup and +28.3 ps hold), and qld_intake on the tree before the scheduler rework. qld_cnu (at MAX_ROWS 4), qld_vnu, qld_ctxmem and qld_seq have not finished detailed route (known issue 19) | every net routed, no router DRC violation, no negative slack at WC and BC | make pnr-UNIT (doc/synthesis.rst, section 3.3) |
 
 make pnr lays out the block unit by unit at the layout build (Z = 16, two
 contexts, MAX_ROWS = 8), because the whole block is about 180,000 cells at
