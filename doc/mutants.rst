@@ -375,7 +375,7 @@ qld_share to it.
    m07  qld_intake.sv:515        control   invert-condition     top-z64-periphery       killed      APB access without pready
    m08  qld_sched.sv:750         control   drop-reset           top-z64-reset           killed      Assertion a_cap_flag
    m10  qld_intake.sv:524        control   flip-constant        top-z64-periphery       killed      APB access without pready
-   m11  qld_admit.sv:182         control   and-or               top-z64-random          killed      Assertion a_pop_valid
+   m11  qld_admit.sv:181         control   and-or               top-z64-random          killed      Assertion a_pop_valid
    m12  qld_intake.sv:233        control   eq-ne                top-z64-periphery       killed      PSLVERR on a mapped register
    m13  qld_sched.sv:164         control   flip-constant        top-z64-random          killed      Status record against the model
    m14  qld_out.sv:129           control   flip-constant        top-z64-reset           equivalent
@@ -387,18 +387,18 @@ qld_share to it.
    m21  qld_ctxmem.sv:331        datapath  flip-constant        top-z64-reset           equivalent
    m22  qld_out.sv:320           datapath  flip-constant        top-z64-reset           equivalent
    m23  qld_llrmap.sv:105        datapath  drop-reset           top-z64-reset           killed      Assertion a_buf_pointers
-   m25  qld_admit.sv:248         datapath  flip-constant        top-z64-random          waived
+   m25  qld_admit.sv:246         datapath  flip-constant        top-z64-random          waived
    m26  qld_out.sv:252           datapath  drop-reset           top-z64-reset           equivalent
    m27  qld_vnu.sv:314           datapath  flip-constant        unit-vnu                killed      Flip count against the unit model
    m28  qld_sched.sv:635         datapath  flip-constant        top-z64-bad-desc        killed      ABORTED record with syndrome weight 65535
    m29  qld_cnu.sv:424           datapath  drop-reset           unit-cnu                equivalent
    m30  qld_seq.sv:385           datapath  flip-constant        top-z64-random          killed      Assertion a_take_b_written
    m31  qld_queues.sv:173        control   flip-constant        top-z64-random          killed      Assertion a_head_entry_valid
-   m32  qld_share.sv:727         control   invert-condition     top-z64c3-latency-soft  killed      PERF_CYCLES against the cycle count
+   m32  qld_share.sv:729         control   invert-condition     top-z64c3-latency-soft  killed      PERF_CYCLES against the cycle count
    m33  qld_sched_bank.sv:123    control   invert-condition     unit-sched              killed      Take of a given-up chase state
    m34  qld_llrmap.sv:252        control   invert-condition     top-z64-sense-faults    killed      Status record against the model
    m35  qld_vnu.sv:282           datapath  drop-reset           unit-vnu                waived
-   m36  qld_share.sv:230         datapath  and-or               top-z64c3-latency-soft  killed      Issue counters disagree
+   m36  qld_share.sv:232         datapath  and-or               top-z64c3-latency-soft  killed      Issue counters disagree
    ===  =======================  ========  ===================  ======================  ==========  ==========================================
 
 4.2 Units

@@ -145,7 +145,6 @@ module qld_admit
   logic                         adm_latency_q;
   logic        [   QUEUE_W-1:0] adm_queue_q;
   logic        [     CTX_W-1:0] adm_ctx_q;
-  logic        [   QUEUE_W-1:0] adm_last_q;
 
   for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_queue_ok
     assign queue_ok[q] = head_valid_i[q] && ((head_reason_i[q] != REASON_NONE)
@@ -202,7 +201,6 @@ module qld_admit
       adm_latency_q <= 1'b0;
       adm_queue_q   <= '0;
       adm_ctx_q     <= '0;
-      adm_last_q    <= '0;
     end else begin
       adm_pend_q <= admit_go;
       adm_hold_q <= {adm_hold_q[0], adm_pend_q};
@@ -210,12 +208,12 @@ module qld_admit
         adm_latency_q <= any_latency_q;
         adm_queue_q   <= queue_pick.index;
         adm_ctx_q     <= any_latency_q ? latency_ctx_q : bulk_ctx_q;
-        adm_last_q    <= queue_pick.index;
       end
     end
   end
 
-  assign adm_last_o = adm_last_q;
+  // The queue of the latest admission, for round-robin order
+  assign adm_last_o = adm_queue_q;
 
   // ---------------------------------------------------------------------------
   // Admission

@@ -130,6 +130,7 @@ module qld_share
   logic [   QUEUE_W-1:0] issue_queue;
   logic                  issue_latency;
   logic                  issue_keep;
+  logic [    DEBT_W-1:0] issue_passes;
   logic [    DEBT_W-1:0] issue_debt;
   logic [NUM_QUEUES-1:0] backlog;
 
@@ -147,16 +148,17 @@ module qld_share
   // A job that keeps its priority may run the bucket into debt by its
   // capped passes, (iter_cap + 1) x slots
   always_comb begin
-    issue_keep = 1'b0;
-    issue_debt = '0;
+    issue_keep   = 1'b0;
+    issue_passes = '0;
     for (int c = 0; c < NUM_CTX; c++) begin
       if (slot_i.tag.ctx == CTX_W'(c)) begin
-        issue_keep = keep_i[c];
-        issue_debt = DEBT_W'((DEBT_W'(ctx_info_i[c].iter_cap) + 1'b1)
-                             * DEBT_W'(code_cfg_i[slot_i.code].slots));
+        issue_keep   = keep_i[c];
+        issue_passes = DEBT_W'(ctx_info_i[c].iter_cap) + 1'b1;
       end
     end
   end
+
+  assign issue_debt = DEBT_W'(issue_passes * DEBT_W'(code_cfg_i[slot_i.code].slots));
 
   // Contexts held undecided per queue
   logic [NUM_QUEUES-1:0][HELD_W-1:0] held;
