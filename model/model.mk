@@ -32,7 +32,7 @@ $(MODEL_LIB): $(MODEL_LIB_OBJ)
 # -----------------------------------------------------------------------------
 # Programs
 # -----------------------------------------------------------------------------
-$(MODEL_DIR)/qld_ref: $(MODEL_OBJ)/qld_ref.o $(MODEL_LIB)
+$(MODEL_DIR)/qld_ref: $(MODEL_OBJ)/qld_ref.o $(MODEL_OBJ)/qld_share_model.o $(MODEL_LIB)
 	$(CXX) $(CXXFLAGS) -pthread $^ -o $@
 
 $(MODEL_TEST): $(MODEL_OBJ)/test_model.o $(MODEL_LIB)
@@ -94,3 +94,19 @@ fer-tune: $(MODEL_DIR)/qld_ref
 	  test -n "$$threshold" || exit 1; \
 	  printf '%-22s %6s %5s  %s\n' $$llr $$offset $$limit $$threshold; \
 	done
+
+# -----------------------------------------------------------------------------
+# Pass-level fair-share model, outside CI
+# -----------------------------------------------------------------------------
+SHARE_SEEDS ?= 7 1 2
+SHARE_RULES ?= --quantum 8 --credit-limit 640 --debt-limit 1280 --grace 2048 --entitle 4 --job-term 1024 \
+               --no-context-first on --pick-key deficit --displaced owed --grace-credit on
+SHARE_DIR   := $(OBJ)/share
+
+.PHONY: share-model
+
+share-model: $(MODEL_DIR)/qld_ref
+	@mkdir -p $(SHARE_DIR)
+	set -o pipefail; for seed in $(SHARE_SEEDS); do \
+	  $(MODEL_DIR)/qld_ref share --scenario all $(SHARE_RULES) --seed $$seed --cache $(SHARE_DIR) || exit 1; \
+	done | tee $(SHARE_DIR)/share.txt

@@ -17,6 +17,10 @@
 #include "qld_model.h"
 #include "../sw/qld_regs.h"
 
+namespace qld {
+int share_main(int argc, char** argv);
+}
+
 namespace {
 
 using qld::Code;
@@ -36,6 +40,7 @@ std::string usage() {
     soft_table += (e ? "," : "") + std::to_string(kSoftTable[e]);
   }
   return "usage: qld_ref decode|fer|sense|table|vectors --code NAME [options]\n"
+         "       qld_ref share [options] (qld_ref share --help for its options)\n"
          "  decode                           decode one frame and print its pass trace\n"
          "  fer                              frame error rate over an RBER range\n"
          "  sense                            write frames of sense data to stdout\n"
@@ -721,6 +726,7 @@ int run_fer(const Options& options) {
 }  // namespace
 
 int main(int argc, char** argv) {
+  if (argc >= 2 && std::string(argv[1]) == "share") return qld::share_main(argc, argv);
   try {
     const Options options = parse_options(argc, argv);
     if (options.command == "decode") return run_decode(options);
