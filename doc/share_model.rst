@@ -1,0 +1,377 @@
+================================
+Quinebaug-LDPC Fair-Share Model
+================================
+
+1. Model
+========
+
+The fair-share rules are chosen on a pass-level model of the scheduler, run by
+``qld_ref share`` (model/qld_share_model.cpp). It steps one cycle at a time and
+follows every context, queue, load, pass and output packet, but it treats a
+pass as S issue slots with no datapath behind it. A run of one scenario takes
+under a second once its job lengths are known, so every scenario of section 3
+runs under every rule set of section 4 in a few seconds.
+
+1.1 What Is Simulated
+---------------------
+
+The model holds NUM_CTX contexts, FREE, LOADING, READY, DECODING and DONE, with
+the highest context reserved for the latency class while the reserve bit is
+set. Each queue has a descriptor FIFO of eight that is kept full until the
+queue's jobs run out, or, in closed-loop scenarios, one job at a time that is
+submitted a set firmware turnaround after the previous job's status beat. The
+rules modelled are these:
+
+- Credit per issued slot. Every issued slot adds one to issued_since and is
+  charged to its job's queue. A round is due when W > 0 and issued_since >=
+  QUANTUM x W, gives every backlogged queue weight x QUANTUM slots and lowers
+  issued_since by QUANTUM x W. At most one round is granted a cycle.
+- Limits and grace. A deficit above CREDIT_LIMIT is cut to it (forfeited), a
+  charge that would take a deficit below -DEBT_LIMIT is forgiven, and a queue
+  idle for SHARE_GRACE cycles has its deficit cleared. Grace is counted to the
+  cycle, with no prescaler.
+- Admission. Latency queues first, to the reserved context, or to a shared one
+  while no bulk head waits. Bulk admissions take the first non-empty tier of
+  entitled, displaced (or waiting at +CREDIT_LIMIT) and key, with the key
+  (D - J x (N + 1)) / weight, queues that hold no context ahead of those that
+  hold one in the key tier, and round-robin after the latest admitted queue on
+  equal keys. One admission is made at most every three cycles, so each
+  admission sees the N of the one before.
+- Pass pick. Priority, then the larger pick key (deficit saturated to 16 bits,
+  or deficit per unit of weight), then round-robin after the context of the
+  latest pass start. A context that has just run can start again only after
+  the self-loop turnaround of 14 + H cycles. It holds the pipeline idle for that
+  time (a held pass) while Table 19 of the interface specification allows it,
+  and only when its code has S >= 9 x (14 + H).
+- Token bucket. The level gains BUCKET_RATE / 256 slots a cycle up to
+  BUCKET_DEPTH, starts full, and loses one slot for every latency-class slot. A
+  latency job that starts pass 0 with priority keeps it to its end and may take
+  the level down to -(iter_cap + 1) x S.
+- Occupancy. A context is occupied from the start of its first pass to its
+  final decision, and it is free again only after its status beat has left.
+
+The timing of a job outside its passes is given in Table 1. The sense and output
+streams move one 256-bit beat a cycle each, in segments of up to 16 beats
+shared in turn between the loads or packets in progress, with the latency
+class first at segment boundaries. Records of one queue leave in order.
+
+.. table:: Table 1. Job timing in the model
+
+   ==========================================  ==========================================
+   Step                                        Cycles
+   ==========================================  ==========================================
+   Admission to first sense beat               12
+   Load                                        1 beat a cycle, 144 beats a plane (r889),
+                                               one plane for a hard job, 1 + soft planes
+                                               for a soft job
+   Last beat to READY                          2
+   Pass                                        S (144 for r889)
+   Last issue of a pass to its decision        13 + H
+   Last issue to the next pass of the context  14 + H
+   Decision to first output beat               2
+   Output                                      128 data beats and 1 status beat when
+                                               CORRECTED, the status beat alone otherwise
+   Status beat to FREE                         1
+   ==========================================  ==========================================
+
+A job change on an idle block therefore takes about 305 cycles, from the final
+decision to the first pass of the next job in the same context.
+
+1.2 Job Lengths
+---------------
+
+The pass count of every job comes from the C++ reference decoder. Job j of a run
+decodes frame j of the run seed with the library's channel and decoder, at the
+scenario's code, RBER, sensing mode and iteration cap, with offset 1, v2c limit
+15 and 5-bit messages. Hard jobs use the LLR table 4, 3, 2, 1, -4, -3, -2, -1
+of the harness and the binary symmetric channel of the library, so their pass
+counts follow the distribution that the harness draws. Soft jobs use the soft
+read and table 1, 2, 4, 7, -1, -2, -4, -7 of the library. At r889, hard reads,
+RBER 4e-3 and cap 20 the 1,200 frames of seeds 7, 1 and 2 take 9.23 passes on
+average, with a standard deviation of 0.78 pass (7 to 12 passes). The lengths
+are kept per seed in a cache folder and only grow, so a run decodes only the
+frames it has not seen.
+
+1.3 What Is Left Out
+--------------------
+
+The model leaves out the items below. None of them changes which context runs
+when by more than a few cycles at the default build.
+
+- Bank S. Drain and restore are not modelled, and a pass of another context
+  starts as soon as the pipeline is free. For the 144-slot default code the RTL
+  switches contexts back to back, because a drain or restore of at most 85
+  cycles completes within the outgoing pass. The 120-slot pass of the short
+  scenario is still longer than a drain or restore.
+- Register age. Deficits are compared as they stand in the same cycle, where
+  the RTL's admission key can be up to NUM_QUEUES + 5 cycles old and the held
+  comparison up to four cycles old.
+- Chasing. No pass 0 starts before its load is complete, latency jobs
+  included.
+- Back-pressure, aborts, input errors, stray beats and reset. The sense source
+  sends its segments in a fixed rotation where the harness draws them at
+  random, and the output is never held.
+- Snapshot jitter. Windows are exactly 20,000 cycles long.
+
+2. Measurement
+==============
+
+Share is measured as section 8.4 of the interface specification defines it.
+Windows of 20,000 cycles are placed back to back from cycle 0, at which every
+queue is enabled and its FIFO filled. A queue is backlogged in a window when it
+has a descriptor waiting in every cycle of it, and idle when it has no job
+outstanding in any cycle. A window in which a queue in use is neither, or in
+which fewer than two queues are backlogged, is not measured, and neither is a
+final window that is short. The error of a backlogged queue is its share of the
+window's charged slots divided by its weight share, minus one.
+
+Two scenarios need a further rule, and the model states both in its output:
+
+- A closed-loop queue never has a second descriptor waiting, so it would never
+  count as backlogged. It counts as backlogged while it has a job outstanding or
+  a submission still due.
+- A backlogged latency-class queue is left out of the share of the bulk queues
+  and is checked instead against a bound on its slots in each measured window
+  of BUCKET_RATE / 256 x 20,000 + BUCKET_DEPTH + (iter_cap + 1) x S, because
+  the bucket starts full.
+
+Each run also reports the issue rate over the cycles of each full window in
+which two or more contexts are occupied, the held passes (counted as
+PERF_HELD counts them), the longest absence of each queue (cycles with a head
+waiting and no context held) and the jobs completed.
+
+3. Scenarios
+============
+
+Every scenario runs at the default build (Z = 256, four contexts unless stated)
+on code r889 (144 slots, H = 0) with hard reads at RBER 4e-3 and cap 20 unless
+Table 2 says otherwise. Jobs are submitted round robin over the queues that
+still have jobs. ``qld_ref share --scenario NAME`` runs one of them, and every
+option given with it replaces the scenario's own value.
+
+.. table:: Table 2. Scenarios of the model
+
+   ==============  =====================  =======  ===============  ========================================
+   Name            Weights                Reserve  Jobs a queue     Notes
+   ==============  =====================  =======  ===============  ========================================
+   two             3:1                    cleared  150, 50
+   even            1:1                    cleared  96, 96
+   four-open       4:2:1:1                cleared  128, 64, 32, 32
+   binary-open     8:4:2:1                cleared  160, 80, 40, 20
+   four            4:2:1:1, latency 1     set      128, 64, 32, 32  Latency queue idle, three bulk contexts
+   binary          8:4:2:1, latency 1     set      160, 80, 40, 20  Latency queue idle, three bulk contexts
+   team            8,8,4,4,1x12           cleared  25 each          Weight-8 and weight-4 queues judged
+   binary-c3       8:4:2:1                set      160, 80, 40, 20  NUM_CTX 3, two bulk contexts, reported
+   team-flat       4,4,4,4,1x12           cleared  25 each          Reported
+   closed          3:1                    cleared  150, 50          One job in flight a queue, firmware
+                                                                    turnaround 100 cycles
+   short           4:2:1:1                cleared  128, 64, 32, 32  Pass of 120 slots, judged on issue rate
+   soft            4:2:1:1, latency 1     set      24, 12, 6, 6     SOFT2, SOFT2, SOFT3, SOFT3 at RBER
+                                                                    2.6e-2 and cap 60 (61 passes a job),
+                                                                    reported
+   latency-stream  4:2:1:1, latency 1     set      128, 64, 32, 32  Latency queue backlogged with 60 jobs,
+                                                   and 60           BUCKET_RATE 32, BUCKET_DEPTH 4,096
+   ==============  =====================  =======  ===============  ========================================
+
+No committed code has a pass of about 120 slots, so the short scenario takes
+the pass counts of r889 and runs each pass for 120 slots (``--slots 120``). Its
+code fails S >= 9 x (14 + H) = 126, so it has no held passes.
+
+4. Rules Tried
+==============
+
+Each rule set was run on every scenario with frame seeds 7, 1 and 2. Table 3
+gives, for each scenario, the worst error of its judged queues over the three
+seeds: every queue, except the weight-8 and weight-4 queues of team and the
+bulk queues of latency-stream. Rows 2 to 15 change one value of the rule set
+as written (row 1), and rows 16 to 25 change the structure of the rules, as
+described after the table. An asterisk marks a miss of the 10% target. Every
+job completed in every run, and the issue rate with two or more contexts
+occupied was at least 91.6% in every full window of every run.
+
+.. table:: Table 3. Worst error per scenario and rule set, in percent
+
+   ===  ====================================  ======  ======  ======  =======  ======  ======  ======  ======  ========  =======  ======  ======  ======
+   #    Rule set                              two     even    four-   binary-  four    binary  team    closed  latency-  binary-  team-   soft    short
+                                                              open    open                                     stream    c3       flat
+   ===  ====================================  ======  ======  ======  =======  ======  ======  ======  ======  ========  =======  ======  ======  ======
+   1    As written: QUANTUM 8, limits 1,280,  2.1     1.5     6.8     12.8*    52.7*   67.0*   86.7*   34.3*   85.9*     131.5    264.7   100.0   20.0
+        grace 2,048, F4 2, J 1,024,
+        no-context-first, deficit key,
+        displaced at job end
+   2    QUANTUM 4                             2.1     1.5     6.6     12.8*    52.7*   67.1*   73.7*   34.8*   85.9*     133.9    284.9   100.0   24.8
+   3    QUANTUM 16                            2.1     1.5     7.5     12.8*    52.7*   66.9*   93.1*   35.7*   85.9*     129.5    286.3   100.0   20.0
+   4    QUANTUM 64                            2.5     1.5     7.5     12.9*    52.7*   77.6*   73.4*   49.5*   87.8*     130.9    287.1   100.0   20.0
+   5    Limits 640 both                       2.1     1.5     6.8     12.8*    35.6*   65.9*   106.5*  34.3*   39.6*     136.7    125.1   100.0   20.0
+   6    Limits 2,560 both                     2.1     1.5     6.8     12.8*    52.7*   60.9*   100.0*  34.3*   100.0*    249.2    328.5   165.4   20.0
+   7    Grace 512                             2.1     1.5     6.8     12.8*    52.7*   67.0*   86.7*   34.3*   85.9*     131.5    264.7   100.0   20.0
+   8    Grace 8,192                           2.1     1.5     6.8     12.8*    52.7*   67.0*   86.7*   34.3*   85.9*     131.5    264.7   100.0   20.0
+   9    F4 1                                  2.1     1.5     6.8     12.8*    52.7*   67.0*   107.7*  34.3*   85.9*     131.5    264.7   100.0   20.0
+   10   F4 3                                  2.1     1.5     6.8     12.8*    52.7*   67.0*   86.7*   34.3*   85.9*     131.5    192.4   100.0   20.0
+   11   F4 4                                  2.1     1.5     6.8     12.8*    28.1*   59.7*   86.7*   34.3*   38.5*     131.5    192.4   100.0   20.0
+   12   J 512                                 2.1     1.5     6.8     12.8*    52.7*   67.0*   100.0*  34.3*   85.9*     128.7    212.8   100.0   20.0
+   13   J 2,048                               2.1     1.5     6.8     12.8*    52.7*   67.3*   126.8*  34.3*   85.9*     105.0    127.8   100.0   20.0
+   14   No-context-first off                  2.1     1.5     22.0*   23.4*    52.7*   67.3*   86.9*   34.3*   89.9*     131.5    264.7   100.0   13.5
+   15   Pick key deficit per weight           2.1     1.5     6.2     12.6*    50.5*   86.7*   73.4*   34.3*   42.9*     131.6    136.7   100.0   22.4
+   16   Grace credit                          2.1     1.5     6.8     12.8*    52.7*   67.3*   86.7*   7.7     85.9*     131.5    264.7   105.0   20.0
+   17   Displaced when owed, grace credit     2.1     1.5     6.8     12.8*    52.9*   66.8*   56.0*   7.7     85.9*     100.0    151.6   105.0   20.0
+   18   Rotating key, grace credit            2.1     1.5     6.8     12.8*    18.5*   108.8*  94.4*   7.7     29.4*     125.7    813.8   115.0   29.6
+   19   Held passes only for entitled         2.1     1.5     6.8     12.8*    35.7*   68.2*   86.5*   7.7     85.9*     125.0    202.4   100.0   20.0
+        queues, grace credit
+   20   At-limit queues leave W, credit       2.1     1.5     6.8     12.8*    35.5*   72.2*   86.7*   7.7     48.7*     100.0    123.7   100.0   15.2
+        limit 640, grace credit
+   21   Chosen: credit limit 640, F4 4,       2.1     1.5     6.8     12.8*    29.8*   44.8*   34.5*   7.7     33.8*     91.6     165.2   100.0   20.0
+        displaced when owed, grace credit
+   22   Row 21 with the key per weight        2.1     1.5     6.2     12.6*    33.0*   65.7*   41.2*   7.7     43.8*     85.0     125.2   110.3   22.4
+   23   Row 21 with the rotating key          2.1     1.5     6.8     12.8*    32.0*   78.0*   34.5*   7.7     63.7*     105.5    165.2   100.0   24.8
+   24   Row 21 without grace credit           2.1     1.5     6.8     12.8*    30.0*   55.8*   34.5*   34.3*   33.8*     91.6     165.2   100.0   20.0
+   25   Row 21 displaced at job end           2.1     1.5     6.8     12.8*    23.9*   70.3*   86.7*   7.7     45.7*     100.0    192.8   116.1   20.0
+   ===  ====================================  ======  ======  ======  =======  ======  ======  ======  ======  ========  =======  ======  ======  ======
+
+The structural variants change the rule set as follows. Each has its own
+option of ``qld_ref share``, given in parentheses.
+
+- Grace credit (``--grace-credit on``). A queue within its grace time still
+  counts in W and gains credit in every round, as if it were backlogged.
+- Displaced when owed (``--displaced owed``). At a bulk admission, every other
+  bulk queue with a head waiting, no context held and a positive deficit is
+  marked displaced, in place of every such queue whose job has ended. Waiting
+  at +CREDIT_LIMIT still counts as displaced.
+- Rotating key (``--rotating-key max``). The pick key of a context whose queue
+  is not entitled is raised by the largest deficit of the bulk queues that wait
+  without a context.
+- Held passes only for entitled queues (``--held-entitled on``), while
+  backlogged bulk queues outnumber the bulk contexts.
+- At-limit queues leave W (``--limit-leaves-w on``). A queue at +CREDIT_LIMIT
+  is left out of W and gains nothing.
+
+5. Chosen Rules
+===============
+
+Row 21 of Table 3 is the rule set chosen. Its values are given in Table 4,
+with its two structural changes, which the RTL does not have yet.
+
+.. table:: Table 4. Chosen rules
+
+   ====================  ===================================  ===========================================
+   Item                  Chosen                               Change from the rule set as written
+   ====================  ===================================  ===========================================
+   QUANTUM               8                                    None
+   CREDIT_LIMIT          640 slots                            Was 1,280
+   DEBT_LIMIT            1,280 slots                          None
+   SHARE_GRACE           2,048 cycles                         None
+   F4                    4 (eligible when B x weight >= Wb)   Was 2
+   Job term J            1,024 slots                          None
+   No-context-first      On                                   None
+   Pick key              Deficit in slots                     None
+   Displaced             Waiting queue owed credit (deficit   Was a waiting queue whose job has ended
+                         > 0) at another bulk admission
+   Grace credit          A queue within SHARE_GRACE counts    New
+                         in W and gains credit
+   ====================  ===================================  ===========================================
+
+Both structural changes keep the credit identity, because forfeits and
+forgiveness are counted as before and only the set of queues that gain in a
+round changes. With F4 4 a queue is eligible only when its weight is worth a
+whole bulk context, so at 4:2:1:1 on three bulk contexts only the weight-4
+queue is entitled.
+
+No queue was seen to wait without bound under any rule set of Table 3. The
+displaced tier cannot hold a queue back for ever under the chosen rules,
+because a waiting queue gains credit until it reaches +CREDIT_LIMIT, where it
+counts as displaced, and at most B - 1 contexts go to entitled queues. At
+NUM_CTX 3 with the reserve set at 8:4:2:1 (binary-c3) and at weights 4,4,4,4
+and twelve of 1 (team-flat) every job completed, and the longest absence was
+24,440 cycles (weight-1 queue of binary-c3) and 47,464 cycles (a weight-1
+queue of team-flat). A weight-1 queue of team-flat is owed one job of 1,330
+slots in about 37,000 cycles. Tier 2 orders its queues by the admission key,
+so a heavier displaced queue goes ahead of a weight-1 queue at +CREDIT_LIMIT.
+To look for a queue held back by that, weights 4 x 8 and 1 x 8 on four
+contexts (heavy queues outnumbering the contexts) were run with the rules as
+written and with the chosen rules. The weight-1 queues waited at most 49,000
+to 61,000 cycles, about the 53,000 cycles in which each is owed one job, and
+every job completed.
+
+6. Predicted Figures
+====================
+
+``make share-model`` runs every scenario with the chosen rules at seeds 7, 1
+and 2 and prints, per scenario, each queue's worst error, longest absence and
+jobs completed, then a summary with the worst error, the worst issue rate, the
+held passes and whether every job completed. SHARE_RULES and SHARE_SEEDS
+replace the rules and the seeds. From an empty cache it takes about 100 s
+(the build and the decode of about 1,300 frames a seed on two threads), and
+about 4 s once the cache in the build folder holds them. Table 5 gives its figures, with the error of
+the judged queues at each seed and the worst issue rate over the three seeds.
+
+.. table:: Table 5. Predicted figures with the chosen rules (make share-model)
+
+   ==============  ====================  ===================  ======  ============  =====================
+   Scenario        Judged queues         Worst error, seeds   Issue   Held passes,  Target
+                                         7, 1, 2              rate    seed 7
+   ==============  ====================  ===================  ======  ============  =====================
+   two             Both                  2.1, 1.7, 2.1%       99.9%   0             Met
+   even            Both                  1.5, 0.6, 0.8%       100%    0             Met
+   four-open       All four              6.8, 4.8, 4.9%       98.9%   254           Met
+   binary-open     All four              12.5, 12.7, 12.8%    98.1%   463           Missed (weight-1)
+   four            All four              29.7, 29.4, 29.8%    97.7%   360           Missed (weight-1)
+   binary          All four              19.5, 22.0, 44.8%    97.0%   628           Missed (weight-1)
+   team            Weight 8 and 4        33.6, 34.5, 32.9%    97.3%   461           Missed
+   binary-c3       All four, reported    43.1, 62.3, 91.6%    95.7%   764           Reported
+   team-flat       All, reported         143.9, 125.2,        97.9%   320           Reported
+                                         165.2%
+   closed          Both                  6.9, 7.4, 7.7%       91.6%   1,071         Met
+   short           Issue rate            20.0% share          100%    0             Met (issue), share
+                                                                                    reported
+   soft            All four, reported    100% (weight-1       97.7%   372           Reported
+                                         queues idle in
+                                         windows)
+   latency-stream  Bulk queues           30.9, 33.8, 31.2%    96.1%   656           Missed. Latency slots
+                                                                                    at most 7,632 a window
+                                                                                    against 9,620
+   ==============  ====================  ===================  ======  ============  =====================
+
+In team the weight-1 queues are off by up to about 190%, as the arithmetic of
+one pass being 26% of their window share leads one to expect. Their longest
+absence is 58,323 cycles, against 7,573 for the weight-8 queues and 14,062 for
+the weight-4 queues. A weight-1 queue of team is owed one job in about 48,000
+cycles.
+
+6.1 Why the Misses Remain
+-------------------------
+
+The model shows four causes, in order of their weight.
+
+1. Turns on a rotating context. Where backlogged bulk queues outnumber the bulk
+   contexts, the queues that are not entitled take whole jobs in turn. The
+   waiting queue's credit is taken from every running queue alike, so the queue
+   in turn runs at about its own weight share plus an equal part of the waiting
+   queue's, not at the pair's share. Under the rules as written the waiting
+   queue then bursts with up to seven held passes in a row when admitted, its
+   turn lasts about 1,800 cycles and its partner's about 8,800, and the turns
+   stay uneven (four, 52.7%). The chosen rules bring this to 29.8%, and the
+   rotating key evens the turns (four, 18.5%) but gives the pair equal turns
+   whatever their weights (binary, 108.8%).
+2. Job length. Turns last a whole job, and a job is 9.2 passes with a standard
+   deviation of 0.8 pass. A weight-1 queue of binary or binary-open is owed
+   about 9.3 passes, one job, a window, so one pass more or less is 11% of its
+   share.
+3. Start-up. All deficits start at 0, and the first passes go round-robin
+   among equal keys, so the weight-1 queue of binary-open gets its first pass
+   about 1,000 cycles early and is 12.5% over in window 0, and -1.1% in most
+   windows after it. In team the weight-1 queues reach a leading admission key
+   only after about 40,000 cycles under the rules as written, and the heavy
+   queues take every context until then.
+4. Closed loop. A queue between its status and its next submission gains no
+   credit under the rules as written, so the weight-1 queue's passes in that
+   time are credited in full and the weight-3 queue cannot win them back.
+   Grace credit removes that. Even then the weight-3 queue can take at most
+   1,330 / (1,330 + 0.91 x (305 + T)) of the slots with a firmware turnaround of
+   T cycles, which is below 72.5% (its limit for 10%) once T is above about 250
+   cycles.
+
+The soft scenario misses by arithmetic. A turn-taking weight-1 queue needs
+about 1.75 windows of waiting for each 61-pass job, so it is idle in whole
+windows. The short scenario meets the issue target with no held passes, but its
+share is 20% off, because without held passes the weight-4 queue holding one
+context cannot take more than every other pass.
