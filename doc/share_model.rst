@@ -185,7 +185,10 @@ gives, for each scenario, the worst error of its judged queues over the three
 seeds: every queue, except the weight-8 and weight-4 queues of team and the
 bulk queues of latency-stream. Rows 2 to 15 change one value of the rule set
 as written (row 1), and rows 16 to 25 change the structure of the rules, as
-described after the table. An asterisk marks a miss of the 10% target. Every
+described after the table. Each row is printed by ``make share-model`` with
+SHARE_RULES set to the options of its changes alone (for example
+``SHARE_RULES='--quantum 4'`` for row 2), since an option not given keeps the
+rule set as written. An asterisk marks a miss of the 10% target. Every
 job completed in every run, and the issue rate with two or more contexts
 occupied was at least 91.6% in every full window of every run.
 
@@ -298,8 +301,9 @@ every job completed.
 ``make share-model`` runs every scenario with the chosen rules at seeds 7, 1
 and 2 and prints, per scenario, each queue's worst error, longest absence and
 jobs completed, then a summary with the worst error, the worst issue rate, the
-held passes and whether every job completed. SHARE_RULES and SHARE_SEEDS
-replace the rules and the seeds. From an empty cache it takes about 100 s
+held passes and whether every job completed. SHARE_RULES, SHARE_SEEDS,
+SHARE_SCENARIOS and SHARE_OPTIONS replace the rules, the seeds, the scenario
+list and further options. From an empty cache it takes about 100 s
 (the build and the decode of about 1,300 frames a seed on two threads), and
 about 4 s once the cache in the build folder holds them. Table 5 gives its figures, with the error of
 the judged queues at each seed and the worst issue rate over the three seeds.
@@ -368,7 +372,25 @@ The model shows four causes, in order of their weight.
    Grace credit removes that. Even then the weight-3 queue can take at most
    1,330 / (1,330 + 0.91 x (305 + T)) of the slots with a firmware turnaround of
    T cycles, which is below 72.5% (its limit for 10%) once T is above about 250
-   cycles.
+   cycles. With the chosen rules the model meets 10% up to a turnaround of about
+   100 cycles, as Table 6 shows, because the weight-3 queue does not hold every
+   pass while it runs.
+
+.. table:: Table 6. Closed loop at 3:1 against the firmware turnaround, chosen rules
+
+   ==========  =======================
+   Turnaround  Worst error, seeds 7, 1
+               and 2
+   ==========  =======================
+   0           4.5, 4.0, 5.2%
+   100         6.9, 7.4, 7.7%
+   200         21.1, 14.4, 13.3%
+   300         16.3, 16.2, 14.5%
+   500         44.8, 42.3, 41.3%
+   ==========  =======================
+
+The figures of Table 6 come from ``make share-model SHARE_SCENARIOS=closed
+SHARE_OPTIONS='--closed-loop T'``.
 
 The soft scenario misses by arithmetic. A turn-taking weight-1 queue needs
 about 1.75 windows of waiting for each 61-pass job, so it is idle in whole

@@ -98,15 +98,18 @@ fer-tune: $(MODEL_DIR)/qld_ref
 # -----------------------------------------------------------------------------
 # Pass-level fair-share model, outside CI
 # -----------------------------------------------------------------------------
-SHARE_SEEDS ?= 7 1 2
-SHARE_RULES ?= --quantum 8 --credit-limit 640 --debt-limit 1280 --grace 2048 --entitle 4 --job-term 1024 \
-               --no-context-first on --pick-key deficit --displaced owed --grace-credit on
-SHARE_DIR   := $(OBJ)/share
+SHARE_SEEDS     ?= 7 1 2
+SHARE_SCENARIOS ?= all
+SHARE_OPTIONS   ?=
+SHARE_RULES     ?= --quantum 8 --credit-limit 640 --debt-limit 1280 --grace 2048 --entitle 4 --job-term 1024 \
+                   --no-context-first on --pick-key deficit --displaced owed --grace-credit on
+SHARE_DIR       := $(OBJ)/share
 
 .PHONY: share-model
 
 share-model: $(MODEL_DIR)/qld_ref
 	@mkdir -p $(SHARE_DIR)
 	set -o pipefail; for seed in $(SHARE_SEEDS); do \
-	  $(MODEL_DIR)/qld_ref share --scenario all $(SHARE_RULES) --seed $$seed --cache $(SHARE_DIR) || exit 1; \
+	  $(MODEL_DIR)/qld_ref share --scenario $(SHARE_SCENARIOS) $(SHARE_RULES) $(SHARE_OPTIONS) --seed $$seed \
+	    --cache $(SHARE_DIR) || exit 1; \
 	done | tee $(SHARE_DIR)/share.txt

@@ -282,7 +282,10 @@ Options parse_options(int argc, char** argv) {
       options.verbose = true;
       continue;
     }
-    if (option == "--help") throw UsageError("options");
+    if (option == "--help") {
+      std::printf("%s", usage().c_str());
+      std::exit(0);
+    }
     if (option == "--trace") {
       options.trace = true;
       continue;
