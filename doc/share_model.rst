@@ -184,7 +184,7 @@ Each rule set was run on every scenario with frame seeds 7, 1 and 2. Table 3
 gives, for each scenario, the worst error of its judged queues over the three
 seeds: every queue, except the weight-8 and weight-4 queues of team and the
 bulk queues of latency-stream. Rows 2 to 15 change one value of the rule set
-as written (row 1), and rows 16 to 25 change the structure of the rules, as
+as written (row 1), and rows 16 to 26 change the structure of the rules, as
 described after the table. Each row is printed by ``make share-model`` with
 SHARE_RULES set to the options of its changes alone (for example
 ``SHARE_RULES='--quantum 4'`` for row 2), since an option not given keeps the
@@ -229,6 +229,7 @@ occupied was at least 91.6% in every full window of every run.
    23   Row 21 with the rotating key          2.1     1.5     6.8     12.8*    32.0*   78.0*   34.5*   7.7     63.7*     105.5    165.2   100.0   24.8
    24   Row 21 without grace credit           2.1     1.5     6.8     12.8*    30.0*   55.8*   34.5*   34.3*   33.8*     91.6     165.2   100.0   20.0
    25   Row 21 displaced at job end           2.1     1.5     6.8     12.8*    23.9*   70.3*   86.7*   7.7     45.7*     100.0    192.8   116.1   20.0
+   26   Transfer, grace credit                2.1     1.5     32.9*   74.3*    48.9*   127.1*  159.7*  7.7     49.5*     304.1    715.9   105.1   34.4
    ===  ====================================  ======  ======  ======  =======  ======  ======  ======  ======  ========  =======  ======  ======  ======
 
 The structural variants change the rule set as follows. Each has its own
@@ -247,6 +248,11 @@ option of ``qld_ref share``, given in parentheses.
   backlogged bulk queues outnumber the bulk contexts.
 - At-limit queues leave W (``--limit-leaves-w on``). A queue at +CREDIT_LIMIT
   is left out of W and gains nothing.
+- Transfer (``--transfer on``). In every round the gains of the bulk queues
+  that wait without a context are also shared out over the bulk queues that
+  hold a context and are not entitled, so that the running queues stay
+  zero-sum. Short waits at every job change then credit the other queues, and
+  it is worse in every scenario with more than two queues.
 
 5. Chosen Rules
 ===============

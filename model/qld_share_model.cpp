@@ -70,6 +70,7 @@ struct Rules {
   bool limit_leaves_w   = false;  // a queue at +CREDIT_LIMIT leaves W
   bool limit_after      = false;  // at-limit queues after flagged displaced queues in tier 2
   int rotating_key      = 0;      // waiting deficits added to the keys of non-entitled contexts
+  bool transfer         = false;  // waiting queues' gains also go to non-entitled holders
 };
 
 // What a scenario is judged on
@@ -265,6 +266,7 @@ std::string usage() {
          "  --limit-leaves-w on|off a queue at +CREDIT_LIMIT leaves W (off)\n"
          "  --limit-after on|off    at-limit queues after flagged displaced ones (off)\n"
          "  --rotating-key off|sum|max  waiting queues' deficits added to non-entitled contexts (off)\n"
+         "  --transfer on|off       waiting queues' gains also shared over non-entitled holders (off)\n"
          "run:\n"
          "  --seed N                seed of the frames (7)\n"
          "  --trace                 print every bulk admission and pass start\n"
@@ -348,6 +350,8 @@ Options parse_options(int argc, char** argv) {
       r.rotating_key = value == "sum" ? 1 : value == "max" ? 2 : 0;
     } else if (option == "--limit-after") {
       r.limit_after = parse_switch(option, value);
+    } else if (option == "--transfer") {
+      r.transfer = parse_switch(option, value);
     } else if (option == "--held") {
       r.held = parse_switch(option, value);
     } else if (option == "--seed") {
@@ -1073,9 +1077,25 @@ void Model::credit(long t) {
   const long round = static_cast<long>(rules_.quantum) * weight_sum;
   if (weight_sum > 0 && issued_since_ >= round) {
     issued_since_ -= round;
-    for (Queue& queue : queues_) {
+
+    // The gain of queues waiting without a context is shared out again over
+    // the holders of rotating contexts, so running queues stay zero-sum.
+    long waiting_gain = 0;
+    int rotating = 0;
+    if (rules_.transfer) {
+      entitle();
+      for (size_t q = 0; q < queues_.size(); ++q) {
+        const Queue& queue = queues_[q];
+        if (queue.latency || !queue.backlogged()) continue;
+        if (queue.held == 0 && queue.waiting() > 0) waiting_gain += static_cast<long>(queue.weight) * rules_.quantum;
+        if (queue.held > 0 && !entitled_[q]) ++rotating;
+      }
+    }
+    for (size_t q = 0; q < queues_.size(); ++q) {
+      Queue& queue = queues_[q];
       if (!gains(queue)) continue;
-      const long gain = static_cast<long>(queue.weight) * rules_.quantum;
+      long gain = static_cast<long>(queue.weight) * rules_.quantum;
+      if (rotating > 0 && !queue.latency && queue.held > 0 && !entitled_[q]) gain += waiting_gain / rotating;
       if (queue.deficit > rules_.credit_limit) {
         forfeit_ += gain;
       } else {
@@ -1361,10 +1381,10 @@ int share_main(int argc, char** argv) {
                 r.quantum, r.credit_limit, r.debt_limit, r.grace, r.entitle, r.job_term,
                 r.no_context_first ? "on" : "off", r.per_weight ? "per-weight" : "deficit");
     std::printf("variants: displaced %s, grace credit %s, held %s, held entitled %s, limit leaves W %s, "
-                "limit after %s, rotating key %s\n",
+                "limit after %s, rotating key %s, transfer %s\n",
                 kDisplacedNames[r.displaced], r.grace_credit ? "on" : "off", r.held ? "on" : "off",
                 r.held_entitled ? "on" : "off", r.limit_leaves_w ? "on" : "off", r.limit_after ? "on" : "off",
-                rotating[r.rotating_key]);
+                rotating[r.rotating_key], r.transfer ? "on" : "off");
     std::vector<std::pair<std::string, RunResult>> results;
     for (const std::string& name : options.scenarios) {
       Scenario s = name == "custom" ? Scenario() : preset(name);
