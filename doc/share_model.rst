@@ -87,16 +87,19 @@ scenario's code, RBER, sensing mode and iteration cap, with offset 1, v2c limit
 of the harness and the binary symmetric channel of the library, so their pass
 counts follow the distribution that the harness draws. Soft jobs use the soft
 read and table 1, 2, 4, 7, -1, -2, -4, -7 of the library. At r889, hard reads,
-RBER 4e-3 and cap 20 the 1,200 frames of seeds 7, 1 and 2 take 9.23 passes on
-average, with a standard deviation of 0.78 pass (7 to 12 passes). The lengths
+RBER 4e-3 and cap 20 the first 400 frames of each of seeds 7, 1 and 2 take
+9.23 passes on average, with a standard deviation of 0.81 pass (7 to 12
+passes), and every one is CORRECTED. At RBER 2.6e-2 and cap 60 every soft job
+runs 61 passes and ends UNCORRECTABLE. The lengths
 are kept per seed in a cache folder and only grow, so a run decodes only the
 frames it has not seen.
 
 1.3 What Is Left Out
 --------------------
 
-The model leaves out the items below. None of them changes which context runs
-when by more than a few cycles at the default build.
+The model leaves out the items below. At the default build they move pass
+starts by a few cycles, except chasing, which can start a latency job's pass 0
+up to one load earlier.
 
 - Bank S. Drain and restore are not modelled, and a pass of another context
   starts as soon as the pipeline is free. For the 144-slot default code the RTL
@@ -125,7 +128,7 @@ which fewer than two queues are backlogged, is not measured, and neither is a
 final window that is short. The error of a backlogged queue is its share of the
 window's charged slots divided by its weight share, minus one.
 
-Two scenarios need a further rule, and the model states both in its output:
+Two scenarios need a further rule:
 
 - A closed-loop queue never has a second descriptor waiting, so it would never
   count as backlogged. It counts as backlogged while it has a job outstanding or
@@ -285,10 +288,11 @@ round changes. With F4 4 a queue is eligible only when its weight is worth a
 whole bulk context, so at 4:2:1:1 on three bulk contexts only the weight-4
 queue is entitled.
 
-No queue was seen to wait without bound under any rule set of Table 3. The
-displaced tier cannot hold a queue back for ever under the chosen rules,
-because a waiting queue gains credit until it reaches +CREDIT_LIMIT, where it
-counts as displaced, and at most B - 1 contexts go to entitled queues. At
+No queue was seen to wait without bound under any rule set of Table 3. A
+waiting queue gains credit until it reaches +CREDIT_LIMIT, where it counts as
+displaced, and at most B - 1 contexts go to entitled queues, so every waiting
+queue reaches tier 2 in a bounded time. This is an argument from the rules and
+the runs below, not a proof. At
 NUM_CTX 3 with the reserve set at 8:4:2:1 (binary-c3) and at weights 4,4,4,4
 and twelve of 1 (team-flat) every job completed, and the longest absence was
 24,440 cycles (weight-1 queue of binary-c3) and 47,464 cycles (a weight-1
@@ -309,10 +313,11 @@ and 2 and prints, per scenario, each queue's worst error, longest absence and
 jobs completed, then a summary with the worst error, the worst issue rate, the
 held passes and whether every job completed. SHARE_RULES, SHARE_SEEDS,
 SHARE_SCENARIOS and SHARE_OPTIONS replace the rules, the seeds, the scenario
-list and further options. From an empty cache it takes about 100 s
-(the build and the decode of about 1,300 frames a seed on two threads), and
-about 4 s once the cache in the build folder holds them. Table 5 gives its figures, with the error of
-the judged queues at each seed and the worst issue rate over the three seeds.
+list and further options. From an empty cache it takes about 100 s (the
+build and the decode of about 1,300 frames a seed on two threads), and about
+4 s once the cache in the build folder holds them. Table 5 gives its figures,
+with the error of the judged queues at each seed and the worst issue rate over
+the three seeds.
 
 .. table:: Table 5. Predicted figures with the chosen rules (make share-model)
 
@@ -341,7 +346,7 @@ the judged queues at each seed and the worst issue rate over the three seeds.
                                                                                     against 9,620
    ==============  ====================  ===================  ======  ============  =====================
 
-In team the weight-1 queues are off by up to about 190%, as the arithmetic of
+In team the weight-1 queues are off by up to 190.2%, as the arithmetic of
 one pass being 26% of their window share leads one to expect. Their longest
 absence is 58,323 cycles, against 7,573 for the weight-8 queues and 14,062 for
 the weight-4 queues. A weight-1 queue of team is owed one job in about 48,000
