@@ -564,7 +564,6 @@ struct Queue {
   long submit_at   = 0;    // closed loop
   long absent_from = -1;
   long absent_worst = 0;
-  long charged     = 0;
 
   int waiting() const { return static_cast<int>(submitted - admitted); }
   bool backlogged() const { return waiting() > 0 || undecided > 0; }
@@ -591,7 +590,6 @@ struct QueueResult {
 struct RunResult {
   std::vector<QueueResult> queues;
   int measured = 0;
-  int windows = 0;
   double worst_issue = 2.0;
   long held = 0;
   long cycles = 0;
@@ -637,9 +635,9 @@ class Model {
   void credit(long t);
   void measure(long t);
   void account(long t);
+  void entitle();
   bool has_priority(int c) const;
   long context_key(int c) const;
-  long waiting_sum_ = 0;
   double admit_key(int q) const;
   int admit_bulk(long t, const std::vector<int>& free_contexts);
   void start_job(long t, int c, int q);
@@ -681,7 +679,7 @@ class Model {
   bool trace_ = false;
   std::vector<bool> entitled_;
   bool crowded_ = false;
-  void entitle();
+  long waiting_sum_ = 0;
 };
 
 bool Model::has_priority(int c) const {
@@ -689,7 +687,6 @@ bool Model::has_priority(int c) const {
   if (!queues_[jobs_[ctx.job].queue].latency) return false;
   return ctx.keep_priority || bucket_ >= static_cast<long>(slots_) * 256;
 }
-
 
 // Key of a context's queue, with the deficits of the waiting bulk queues added
 // for a queue that is not entitled
@@ -957,7 +954,6 @@ void Model::issue(long t) {
   if (t >= busy_until_ || running_ < 0) return;
   const int q = jobs_[contexts_[running_].job].queue;
   Queue& queue = queues_[q];
-  ++queue.charged;
   ++window_.slots[q];
   ++issued_since_;
   if (queue.deficit - 1 < -rules_.debt_limit) {
@@ -1207,7 +1203,6 @@ RunResult Model::report(bool verbose) {
   result.held = held_;
   result.forfeit = forfeit_;
   result.forgiven = forgiven_;
-  result.windows = static_cast<int>(windows_.size());
   result.latency_bound = static_cast<long>(s_.bucket_rate) * kWindow / 256 + s_.bucket_depth +
                          static_cast<long>(s_.iter_cap + 1) * slots_;
 
@@ -1361,6 +1356,7 @@ RunResult run_scenario(const Scenario& s, const Options& options, bool print) {
       std::printf("  %5d  %6d  %11s  %15ld  %4zu/%zu\n", q, s.weights[q], error, model.absence(q),
                   model.done(q), model.jobs(q));
     }
+    std::printf("  %ld slots forfeited, %ld forgiven\n", result.forfeit, result.forgiven);
   }
   return result;
 }
