@@ -310,7 +310,8 @@ every job completed.
 
 ``make share-model`` runs every scenario with the chosen rules at seeds 7, 1
 and 2 and prints, per scenario, each queue's worst error, longest absence and
-jobs completed, then a summary with the worst error, the worst issue rate, the
+jobs completed, the slots forfeited and forgiven and the issue rate of every
+window with two or more contexts occupied, then a summary with the worst error, the worst issue rate, the
 held passes and whether every job completed. SHARE_RULES, SHARE_SEEDS,
 SHARE_SCENARIOS and SHARE_OPTIONS replace the rules, the seeds, the scenario
 list and further options. From an empty cache it takes about 100 s (the

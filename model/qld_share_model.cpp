@@ -591,6 +591,7 @@ struct RunResult {
   std::vector<QueueResult> queues;
   int measured = 0;
   double worst_issue = 2.0;
+  std::vector<double> issue;  // per full window with two or more contexts occupied, -1 for none
   long held = 0;
   long cycles = 0;
   long forfeit = 0;
@@ -1216,8 +1217,10 @@ RunResult Model::report(bool verbose) {
     if (window.occ2 > 0) {
       const double rate = static_cast<double>(window.occ2_issue) / window.occ2;
       result.worst_issue = std::min(result.worst_issue, rate);
+      result.issue.push_back(rate);
       std::snprintf(text, sizeof text, "  %4zu %8ld %6.1f%% %4ld", w, window.start, 100.0 * rate, held);
     } else {
+      result.issue.push_back(-1.0);
       std::snprintf(text, sizeof text, "  %4zu %8ld      - %4ld", w, window.start, held);
     }
     line = text;
@@ -1357,6 +1360,13 @@ RunResult run_scenario(const Scenario& s, const Options& options, bool print) {
                   model.done(q), model.jobs(q));
     }
     std::printf("  %ld slots forfeited, %ld forgiven\n", result.forfeit, result.forgiven);
+    std::string rates = "  issue rate per window, two or more contexts occupied (%):";
+    for (double rate : result.issue) {
+      char cell[16] = " -";
+      if (rate >= 0.0) std::snprintf(cell, sizeof cell, " %.1f", 100.0 * rate);
+      rates += cell;
+    }
+    std::printf("%s\n", rates.c_str());
   }
   return result;
 }
