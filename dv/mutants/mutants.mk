@@ -38,7 +38,7 @@ MUTANT_PROOF_BUILD_qld_cnu ?= layout
 mutant_proof_build          = $(or $(MUTANT_PROOF_BUILD_$(basename $(notdir $(1)))),$(MUTANT_PROOF_BUILD))
 mutant_file                 = $(shell awk -F'\t' -v id="$(1)" '!/^\#/ && $$1 == id { print $$2 }' $(MUTANT_TABLE))
 
-.PHONY: mutants mutants-ci mutant-print-bin $(addprefix mutant-,$(MUTANT_ALL)) \
+.PHONY: mutants mutants-ci mutants-record mutant-print-bin $(addprefix mutant-,$(MUTANT_ALL)) \
         $(addprefix mutant-prove-,$(MUTANT_ALL))
 
 # Every row of the listed units against its test
@@ -57,11 +57,22 @@ MUTANT_CI          := $(addprefix mutant-prove-,$(MUTANT_PROVE_LONG)) \
 
 mutants-ci: $(MUTANT_CI)
 
+# An equivalent row is taken from dv/mutants/proofs.tsv while the record still
+# matches it, and proved again otherwise. Only mutants-record writes the record,
+# and only after a passing proof.
+MUTANT_PROOFS ?= prove
+
+mutants-ci: MUTANT_PROOFS = use
+mutants-record: MUTANT_PROOFS = record
+
+mutants-record: $(addprefix mutant-prove-,$(MUTANT_PROVE_LONG)) \
+                $(addprefix mutant-prove-,$(filter-out $(MUTANT_PROVE_LONG),$(MUTANT_EQUIVALENT)))
+
 $(addprefix mutant-,$(MUTANT_ALL)): mutant-%:
 	bash dv/mutants/run.sh $*
 
 $(addprefix mutant-prove-,$(MUTANT_ALL)): mutant-prove-%:
-	bash dv/mutants/prove.sh $* $(call mutant_proof_build,$(call mutant_file,$*))
+	MUTANT_PROOFS=$(MUTANT_PROOFS) bash dv/mutants/prove.sh $* $(call mutant_proof_build,$(call mutant_file,$*))
 
 mutant-print-bin:
 	@echo $(call mutant_bin,$(MUTANT_TEST))
