@@ -46,13 +46,16 @@ mutants: $(addprefix mutant-,$(MUTANT_IDS))
 
 # Killed rows against their tests and equivalent rows by their proofs. Under
 # make -j the longest start first: the qld_cnu proofs, which have many
-# partitions, then the rows of the default build, then the other proofs.
+# partitions, then the other proofs, then the rows of the default build and of
+# the unit testbenches, then the other rows. A proof taken from the record
+# ends at once.
 mutant_same         = $(1)
+mutant_long         = $(if $(filter unit-%,$(1)),unit,$(call mutant_bin,$(1)))
 MUTANT_PROVE_LONG  := $(call mutant_pick,$(call mutant_rows,equivalent,2),rtl/qld_cnu.sv,mutant_same)
-MUTANT_KILLED_LONG := $(call mutant_pick,$(call mutant_rows,killed,8),$(OBJ)/qld_sim,mutant_bin)
+MUTANT_KILLED_LONG := $(call mutant_pick,$(call mutant_rows,killed,8),$(OBJ)/qld_sim unit,mutant_long)
 MUTANT_CI          := $(addprefix mutant-prove-,$(MUTANT_PROVE_LONG)) \
-                      $(addprefix mutant-,$(MUTANT_KILLED_LONG)) \
                       $(addprefix mutant-prove-,$(filter-out $(MUTANT_PROVE_LONG),$(MUTANT_EQUIVALENT))) \
+                      $(addprefix mutant-,$(MUTANT_KILLED_LONG)) \
                       $(addprefix mutant-,$(filter-out $(MUTANT_KILLED_LONG),$(MUTANT_KILLED)))
 
 mutants-ci: $(MUTANT_CI)

@@ -122,7 +122,7 @@ commands are
 
 ```
 make lint elab test JOBS=8
-make -k -j4 mutants-ci
+make -k -j4 mutants-ci JOBS=8
 make -k -j8 formal-ci
 ```
 
@@ -135,6 +135,7 @@ outside CI because of their length:
 | make coverage | Line and branch coverage per unit and the functional cover points |
 | make formal | Every proof, the bounded qld_sched proof included |
 | make mutants | Every row of the mutant table |
+| make mutants-record | The equivalence proofs of the mutant table, written to dv/mutants/proofs.tsv. make mutants-ci proves again only a row whose record no longer matches the tree |
 | make fer | FER of the model against the sum-product decoder |
 | make synth, make synth-layout | Synthesis and timing at the default and layout builds |
 | make pnr, make pnr-UNIT | Unit layouts at the layout build, then make gls |
