@@ -120,12 +120,18 @@ names the make target that measured it.
                                                           instrumented C++, which is about an hour on two cores
    24   Cover point cp_class_change_busy is not hit       No harness option changes the class of a queue that holds jobs.
                                                           The harness programs each class once before traffic
-   25   .ci/run takes more than an hour on two cores      On a fresh clone pinned to two otherwise idle cores (taskset -c
-                                                          0,1), .ci/run passed in 4,604 s: make lint elab test 2,043 s, make
-                                                          mutants-ci 2,503 s and make formal-ci 57 s. mutants-ci runs one
-                                                          row at a time there, and its seven equivalence proofs take about
-                                                          half of its time (m29 703 s). The rows could share harness builds,
-                                                          or run two at a time on two cores, but neither has been done
+   25   .ci/run is not shown to finish within an hour     Before the proof record, .ci/run passed in 4,604 s on a fresh
+        on two cores                                      clone pinned to two otherwise idle cores (taskset -c 0,1): make
+                                                          lint elab test 2,043 s, make mutants-ci 2,503 s and make formal-ci
+                                                          57 s. make mutants-ci now takes the seven proofs from
+                                                          dv/mutants/proofs.tsv (0.6 s) and runs two rows at a time. Its 21
+                                                          killed rows took 1,510 s (1,937 CPU s) on two cores of the shared
+                                                          machine at a load average near 15 (Mutant Table, section 3.4).
+                                                          With the earlier figures of the other phases that gives 3,611 s.
+                                                          The whole of .ci/run has not been timed again on idle cores. make
+                                                          test starts its harness builds in name order, so the default
+                                                          build, the largest, starts last, and that order has not been
+                                                          changed or timed
    ===  ================================================  ==================================================================
 
 2. Fair Share

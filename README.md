@@ -172,7 +172,7 @@ requirements' figures.
 | Formal proofs at small sizes | qld_queues, qld_out, qld_ctxmem and qld_share proved by k-induction, qld_sched bounded at 24 cycles, the carry-save credit totals of qld_share bounded at 7 cycles, every cover reached and every broken copy caught | every task decided | make formal (doc/verification.rst, section 5) |
 | Code coverage per unit, CI test list | On the tree before the scheduler rework, every unit at least 90% of lines and of branches (lowest 97.4% of branches, qld_share). 48 of 49 cover points hit, the held pass on the present RTL. The present RTL is not yet measured (known issue 22) | 90% of lines and of branches in every unit | make coverage (doc/verification.rst, section 6) |
 | Mutants, 30 one-line RTL faults | 21 killed, 7 proved equivalent, 2 waived (reasons in doc/mutants.rst), none surviving | every row killed or proved equivalent, at most two waived | make mutants, make mutants-ci (doc/mutants.rst) |
-| CI run on a fresh clone, two cores | passed in 4,604 s: make lint elab test 2,043 s (66 tests passed, 4 known failures), make mutants-ci 2,503 s, make formal-ci 57 s (known issue 25) | under an hour | bash .ci/run under taskset -c 0,1 |
+| CI run on a fresh clone, two cores | before the proof record, passed in 4,604 s: make lint elab test 2,043 s (66 tests passed, 4 known failures), make mutants-ci 2,503 s, make formal-ci 57 s. With the proof record and two rows at a time, make mutants-ci took 1,510 s (1,937 CPU s) on two cores of the loaded shared machine, 3,611 s in all with the earlier figures (known issue 25) | under an hour | bash .ci/run under taskset -c 0,1, make mutants-ci under taskset (doc/mutants.rst, section 3.4) |
 | Full-size synthesis at 450 MHz, before placement, tree before the scheduler rework | 3,087,145 cells, 376,703 flops, 374 macros, worst WC setup slack +455.8 ps | no negative slack | make synth (doc/synthesis.rst) |
 | RAM per context | 472,064 logical bits, 720,896 in macros | about 455 Kbit | make synth |
 | Layout build synthesis at 450 MHz, before placement | 182,958 cells, 29,909 flops, 60 macros, worst WC setup slack +410.7 ps | no negative slack | make synth-layout |
