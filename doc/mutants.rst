@@ -363,7 +363,9 @@ The rows were started once its z64 and z64c3 harnesses were built, and it was
 stopped after 55 minutes, before its tests began, because the load had slowed
 its default and z64c4 builds. The unit testbenches had not been built by then,
 so rows m27 and m33 compiled theirs without the cache, which make test fills
-in CI.
+in CI. Run again once every object of both copies was in the cache, m33 took
+25 seconds and m27 16 seconds, so their times in the run are almost all
+compilation.
 
 In the timed run, a row whose fault changes only logic missed the cache for
 the generated file that holds the mutated line (Vqld_top___024root__2.cpp for
