@@ -38,7 +38,7 @@ MUTANT_PROOF_BUILD_qld_cnu ?= layout
 mutant_proof_build          = $(or $(MUTANT_PROOF_BUILD_$(basename $(notdir $(1)))),$(MUTANT_PROOF_BUILD))
 mutant_file                 = $(shell awk -F'\t' -v id="$(1)" '!/^\#/ && $$1 == id { print $$2 }' $(MUTANT_TABLE))
 
-.PHONY: mutants mutants-ci mutant-print-bin $(addprefix mutant-,$(MUTANT_ALL)) \
+.PHONY: mutants mutants-ci mutants-record mutant-print-bin $(addprefix mutant-,$(MUTANT_ALL)) \
         $(addprefix mutant-prove-,$(MUTANT_ALL))
 
 # Every row of the listed units against its test
@@ -46,22 +46,36 @@ mutants: $(addprefix mutant-,$(MUTANT_IDS))
 
 # Killed rows against their tests and equivalent rows by their proofs. Under
 # make -j the longest start first: the qld_cnu proofs, which have many
-# partitions, then the rows of the default build, then the other proofs.
+# partitions, then the other proofs, then the rows of the default build and of
+# the unit testbenches, then the other rows. A proof taken from the record
+# ends at once.
 mutant_same         = $(1)
+mutant_long         = $(if $(filter unit-%,$(1)),unit,$(call mutant_bin,$(1)))
 MUTANT_PROVE_LONG  := $(call mutant_pick,$(call mutant_rows,equivalent,2),rtl/qld_cnu.sv,mutant_same)
-MUTANT_KILLED_LONG := $(call mutant_pick,$(call mutant_rows,killed,8),$(OBJ)/qld_sim,mutant_bin)
+MUTANT_KILLED_LONG := $(call mutant_pick,$(call mutant_rows,killed,8),$(OBJ)/qld_sim unit,mutant_long)
 MUTANT_CI          := $(addprefix mutant-prove-,$(MUTANT_PROVE_LONG)) \
-                      $(addprefix mutant-,$(MUTANT_KILLED_LONG)) \
                       $(addprefix mutant-prove-,$(filter-out $(MUTANT_PROVE_LONG),$(MUTANT_EQUIVALENT))) \
+                      $(addprefix mutant-,$(MUTANT_KILLED_LONG)) \
                       $(addprefix mutant-,$(filter-out $(MUTANT_KILLED_LONG),$(MUTANT_KILLED)))
 
 mutants-ci: $(MUTANT_CI)
+
+# An equivalent row is taken from dv/mutants/proofs.tsv while the record still
+# matches it, and proved again otherwise. Only mutants-record writes the record,
+# and only after a passing proof.
+MUTANT_PROOFS ?= prove
+
+mutants-ci: MUTANT_PROOFS = use
+mutants-record: MUTANT_PROOFS = record
+
+mutants-record: $(addprefix mutant-prove-,$(MUTANT_PROVE_LONG)) \
+                $(addprefix mutant-prove-,$(filter-out $(MUTANT_PROVE_LONG),$(MUTANT_EQUIVALENT)))
 
 $(addprefix mutant-,$(MUTANT_ALL)): mutant-%:
 	bash dv/mutants/run.sh $*
 
 $(addprefix mutant-prove-,$(MUTANT_ALL)): mutant-prove-%:
-	bash dv/mutants/prove.sh $* $(call mutant_proof_build,$(call mutant_file,$*))
+	MUTANT_PROOFS=$(MUTANT_PROOFS) bash dv/mutants/prove.sh $* $(call mutant_proof_build,$(call mutant_file,$*))
 
 mutant-print-bin:
 	@echo $(call mutant_bin,$(MUTANT_TEST))
