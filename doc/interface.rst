@@ -435,7 +435,7 @@ follows it waits until it has been stored. No other access waits for it.
    0x0010                           ERR_STATUS      RW1C    [4:0] error events (Table 15), reset 0
    0x0014                           IRQ_ENABLE      RW      [4:0] interrupt enable per ERR_STATUS bit, reset 0
    0x0018                           STRAY_COUNT     RO      Sense beats dropped as stray or stale, wraps, reset 0
-   0x0020                           QUANTUM         RW      [15:0] slots credited per weight unit and round (reset 64)
+   0x0020                           QUANTUM         RW      [15:0] slots credited per weight unit and round (reset 8)
    0x0024                           BUCKET_RATE     RW      [15:0] token refill in 1/256 slot per cycle (reset 0)
    0x0028                           BUCKET_DEPTH    RW      [15:0] token bucket depth in slots (reset 0)
    0x002C                           BUCKET_LEVEL    RO      Whole tokens in the bucket, signed, negative while in debt
@@ -445,6 +445,8 @@ follows it waits until it has been stored. No other access waits for it.
    0x003C                           SCHED_STATUS    RO      [0] reserve in effect (section 8.1)
    0x0040                           ABORT           WO      [3:0] queue to abort (section 7.4), reads 0
    0x0044                           ABORT_STATUS    RO      Bit q set while an abort of queue q is in progress
+   0x0048                           SHARE_LIMIT     RW      [15:0] credit limit, [31:16] debt limit (slots, reset 1,280)
+   0x004C                           SHARE_GRACE     RW      [19:0] grace time in cycles (reset 2,048)
    0x0100 + 4q                      QUEUE_CFG       RW      Queue q configuration (Table 11)
    0x0140 + 4q                      QUEUE_LEVEL     RO      [3:0] descriptors waiting in queue q
    0x0200 + 4t                      LLR_TABLE       RW      Entry e of table t in bits 4e+3:4e
@@ -462,6 +464,7 @@ follows it waits until it has been stored. No other access waits for it.
    0x081C                           PERF_GRANTED    RO      Credit granted to all queues, in slots
    0x0820                           PERF_FORFEIT    RO      Credit forfeited by all queues, in slots
    0x0824                           PERF_HELD       RO      Held passes (section 8.2)
+   0x0828                           PERF_FORGIVEN   RO      Debt forgiven to all queues, in slots
    0x0840 + 4q                      PERF_CHARGED    RO      Slots charged to queue q
    0x0880 + 4q                      QUEUE_DEFICIT   RO      Deficit of queue q in slots, signed
    0x4000 + 0x4000k + 32s + 4w      CODE_TABLE      RW      Word w (0 to 4) of slot s (0 to 295) of code slot k
@@ -521,7 +524,7 @@ already makes its code slot in use.
    Write                                           pstrb_i not all ones
    Write of ID, BUILD, CTX_BUSY, STRAY_COUNT,      Always
    BUCKET_LEVEL, SCHED_STATUS, ABORT_STATUS,
-   QUEUE_LEVEL, PERF_CYCLES to PERF_HELD,
+   QUEUE_LEVEL, PERF_CYCLES to PERF_FORGIVEN,
    PERF_CHARGED, QUEUE_DEFICIT
    Write of LLR_TABLE                              An entry with index 4 or above is not negative, or an entry below
                                                    4 is negative (section 4.3)
@@ -629,8 +632,9 @@ control bits are given in Table 14.
    1      clear     PERF_CYCLES, PERF_ISSUE, the occupancy counters and PERF_HELD
                     return to 0
                     after the snapshot of the same write is taken. The credit
-                    counters (PERF_GRANTED, PERF_FORFEIT, PERF_CHARGED) and the
-                    deficits are kept, so credit stays conserved
+                    counters (PERF_GRANTED, PERF_FORFEIT, PERF_FORGIVEN,
+                    PERF_CHARGED) and the deficits are kept, so credit stays
+                    conserved
    =====  ========  ==============================================================
 
 7.4 Errors, Interrupt and Abort
@@ -811,17 +815,41 @@ shows in N.
 
 Every issued slot is charged to the queue of its job, latency class included,
 and lowers that queue's deficit by one. A queue is backlogged while it has a
-descriptor waiting or a job admitted and not yet decided. A round begins when
-some queue is backlogged and no queue that holds a context (section 8.1) has a
-positive deficit. A queue waiting without a context does not hold a round
-back, because it cannot be charged. In a round every backlogged queue that
-holds a context gains weight x QUANTUM slots. A backlogged queue that holds no
-context gains the smaller of weight x QUANTUM and 1,024 slots less its deficit,
-where a negative deficit counts as zero and a deficit of 1,024 or more gains
-nothing. A queue that stops being backlogged forfeits a positive deficit and
-keeps a negative one. Credit held back by the 1,024-slot cap is not granted,
-so the credit granted always equals the slots charged, plus the credit
-forfeited, plus the sum of the deficits.
+descriptor waiting or a job admitted and not yet decided. Credit follows the
+slots issued. A count of issued slots rises by one for every slot of any queue,
+and W is the summed weight of the backlogged queues. A round is due when W is
+above 0 and the count has reached QUANTUM x W. In a round every backlogged queue
+gains weight x QUANTUM slots, whether it holds a context or waits, and the count
+is lowered by QUANTUM x W, so the rest carries over. Over time every backlogged
+queue therefore gains weight / W of every issued slot. W is summed every cycle
+and QUANTUM x W is registered after it, so a round follows a change of the
+backlog two cycles late, and two rounds are at least two cycles apart. The
+credit weight x QUANTUM of each queue is refreshed for one queue a cycle, so a
+write of QUANTUM or of a weight reaches the rounds within NUM_QUEUES + 2 cycles.
+
+Every deficit is held between minus the debt limit and plus the credit limit
+of SHARE_LIMIT. After the gain and charge of a cycle, a deficit above the credit
+limit is set to the credit limit and the excess is forfeited. A charge that
+would take a deficit below minus the debt limit is forgiven and leaves the
+deficit where it was, and PERF_FORGIVEN rises by one. A new credit limit
+applies from the cycle after the write. A lower debt limit can leave a deficit
+below it, and every charge to that queue is then forgiven until gains bring
+the deficit back within the limit.
+
+A queue that stops being backlogged keeps its deficit for a grace time set by
+SHARE_GRACE, and nothing happens if it is backlogged again within that time.
+Once the grace time has passed, a positive deficit is forfeited, a negative
+one is forgiven, and the deficit becomes 0. The first idle cycle of a queue is
+the cycle after the one in which it stopped being backlogged. Grace is counted
+in steps of a free-running 64-cycle prescaler, so with G = ceil(SHARE_GRACE /
+64) the deficit is settled between 64 x G + 1 and 64 x G + 64 cycles after the
+first idle cycle, and in the first idle cycle when SHARE_GRACE is 0.
+
+Forfeited credit and forgiven debt are counted in PERF_FORFEIT and
+PERF_FORGIVEN. Credit granted in rounds therefore always equals the slots
+charged, plus the credit forfeited, less the debt forgiven, plus the sum of the
+deficits. In every snapshot PERF_GRANTED equals the sum of PERF_CHARGED, plus
+PERF_FORFEIT, less PERF_FORGIVEN, plus the sum of QUEUE_DEFICIT, modulo 2^32.
 
 At every pass boundary the next pass is chosen among the contexts that can
 start at once. In the rules below, S is the slot count of the code of a

@@ -23,8 +23,9 @@ circulants, one per lane. Table 1 lists the units.
    qld_sched_bank    Owner of bank B, bank S states, saved flags, restore starts and
                      transfer cancels
    qld_sched_stall   Stall stop state of every context
-   qld_share         Queue deficits, rounds, pick order, token bucket, credit
-                     totals and performance counters
+   qld_share         Admission keys, pick order, token bucket and performance
+                     counters
+   qld_share_credit  Rounds, queue deficits, limits, grace and credit totals
    qld_llrmap        Sense beat checks, load timers and load ends, soft-plane
                      merge requests, per-context table copies, load progress
    qld_seq           Code-table RAMs, slot fetch and issue, chase check, bank F
@@ -374,42 +375,56 @@ RAM and is restored again later.
 5.1 Deficits and Rounds
 -----------------------
 
-qld_share keeps a signed 32-bit deficit per queue. A slot on slot_o is charged
-in the next cycle to the queue of its context, and the deficit falls by one in
-the cycle after that. The backlog of every queue and whether it holds a
-context (a job loading, ready or decoding) are formed from the queue heads and
-the context table and registered. A round is decided from these registers and
-the registered deficits: when some queue is backlogged and no queue that holds
-a context has a positive deficit, the credit of every backlogged queue is
-registered, and all deficits take it together in the next cycle. The decision
-sees the deficits before that credit lands, so a round is never decided in the
-cycle that applies the previous one. A queue that leaves the backlog forfeits
-a positive deficit in the cycle after it leaves.
+qld_share_credit, inside qld_share, keeps a signed 32-bit deficit per queue.
+A slot on slot_o is charged in the next cycle to the queue of its context, and
+the deficit falls by one in the cycle after that. The backlog of every queue
+(a head waiting, or a job loading, ready or decoding) is formed from the queue
+heads and the context table and registered, and qld_admit reads the registered
+vector as backlog_o.
 
-A queue that holds a context is credited weight x QUANTUM. A queue that holds
-none is credited the smaller of weight x QUANTUM and its room below the
-1,024-slot cap, 1,024 less its deficit with a negative deficit counted as
-zero. The cap is a power of two, so the room is formed from the sign, the
-bits above bit 9 and the low ten bits of the deficit, and its compare with the
-24-bit credit fits in the cycle of the round decision. a_wait_cap checks that
-a queue credited while waiting never passes the cap.
+Rounds follow the slots issued. A 29-bit count rises with every issued slot.
+The backlogged weight W is summed from the registered backlog and registered,
+and QUANTUM x W is registered after it, so neither the 12-bit sum nor the
+16 x 12 multiplier shares a cycle with anything else. A round is decided one
+cycle ahead when W was above 0 and the count has reached QUANTUM x W. In the
+next cycle the credit of every backlogged queue lands in its deficit and the
+product leaves the count, so the rest carries over. The decision is blocked in
+that cycle, so two rounds are at least two cycles apart, and the count is never
+lowered below zero (a_span_covered). The count stops at its top, which only a
+QUANTUM of 0 can reach. weight x QUANTUM is kept in a table and recomputed for
+one queue per cycle by one shared multiplier, so a change of a weight or of
+QUANTUM reaches the rounds within NUM_QUEUES + 2 cycles.
 
-The credit of each queue is kept in a table and recomputed for one queue per
-cycle by one shared multiplier. A change of a weight or of QUANTUM reaches the
-table within NUM_QUEUES + 2 cycles. A positive deficit never exceeds the larger
-of one credit and 1,024 slots, which fits in 24 bits.
+The next deficit is chosen from outcomes formed in parallel from the deficit,
+the registered gain and the charge: the plain sum, the sum with the charge
+forgiven, the credit limit with the excess forfeited, and 0 at the end of a
+grace. The two limit tests are four-operand sums of 32 bits. A deficit never
+leaves plus or minus 2^16 - 1 and a gain is below 2^24, so no sum wraps
+(a_deficit_range). at_limit_o is registered from the deficit, one cycle
+behind it. A deficit settled at the end of a grace takes the charge of that
+cycle with it, because the slots of a chased pass still issue after its load
+has failed and its job has ended.
+
+Grace is counted with one free-running 6-bit prescaler and a 15-bit count of
+idle steps per queue, cleared while the queue is backlogged. SHARE_GRACE is
+turned into a number of steps, ceil(SHARE_GRACE / 64), and registered. A queue
+is settled once its count passes that number, or at once when SHARE_GRACE is 0.
 
 5.2 Credit Totals
 -----------------
 
 A round can credit every queue in one cycle, so the granted total takes up to
-NUM_QUEUES terms a cycle, and several queues can forfeit in one cycle. Both
-totals are kept in carry-save form, a sum word and a carry word that are added
-only when a snapshot is taken. Each cycle is then a tree of 3:2 compressors with
-no carry chain. The totals, the charged counts and the deficits all change in
-the same cycle as the event, and every snapshot satisfies the conservation
-identity exactly. qld_share also sums the totals behaviourally in simulation and
-asserts the identity in every cycle (a_credit_conserved).
+NUM_QUEUES terms a cycle, and several queues can forfeit or be forgiven in one
+cycle. The three totals are kept in carry-save form, a sum word and a carry
+word, so each cycle is a tree of 3:2 compressors with no carry chain. The
+forfeited and forgiven amounts are ready late in the cycle, so they are
+registered before the tree, and those two totals are read as the sum of the
+tree's outputs rather than of its registers. Every total therefore covers the
+same cycles as the deficits and the charged counts, and every snapshot
+satisfies the conservation identity exactly. qld_share_credit also sums the
+totals behaviourally in simulation (a_granted_total, a_forfeited_total,
+a_forgiven_total), and qld_share asserts the identity in every cycle
+(a_credit_conserved).
 
 5.3 Pick Order
 --------------

@@ -373,13 +373,17 @@ Table 7 lists the properties of each unit.
                every write (the merge write-back included) carries the tag of the job that owns
                it, and read data leaves the context only for its own read of the cycle before
    qld_share   The deficit of every queue equals the credit granted to it less the slots
-               charged to it and the credit it forfeited. Every issued slot is charged once.
-               The token bucket stays at or below its depth and above the largest debt, a debit
-               of a job without kept priority stops at zero, and a debit of a job that keeps it
-               stops at minus its capped passes, (iter_cap + 1) x slots. In a bounded run of
-               its own, the carry-save granted and forfeited totals equal the sums of the
-               credits and forfeits, and granted equals charged plus forfeited plus the
-               deficits, live and in every snapshot
+               charged to it and the credit it forfeited, plus the debt forgiven to it, and
+               a queue is never forfeited and forgiven in one cycle. Every deficit stays within
+               plus or minus 2^16 - 1, at or below the credit limit once that limit has held
+               for a cycle, and at or above minus the debt limit while that limit has never
+               fallen. Every issued slot is charged once. The token bucket stays at or below
+               its depth and above the largest debt, a debit of a job without kept priority
+               stops at zero, and a debit of a job that keeps it stops at minus its capped
+               passes, (iter_cap + 1) x slots. In a bounded run of its own, the carry-save
+               granted, forfeited and forgiven totals equal the sums of their terms, and
+               granted equals charged plus forfeited less forgiven plus the deficits, live and
+               in every snapshot
    qld_sched   A job is admitted only to a FREE context. A pass starts only for a live context
                that is not DONE, and never while a pass of that context is in flight. Bank S
                holds the check state of one job: a held copy is alone in S, a drain and a
@@ -416,8 +420,9 @@ builds.
 
 The proofs cut logic that no property depends on, which only widens what is
 proved. The RAMs of qld_ctxmem return a free value in every cycle
-(dv/formal/qld_ram_sp_free.sv). qld_share has the outputs of its multipliers,
-admission keys and pick order cut to free values, and the qld_sched proof cuts
+(dv/formal/qld_ram_sp_free.sv). qld_share has the outputs of its multipliers (the
+round span of qld_share_credit included), admission keys and pick order cut to
+free values, and the qld_sched proof cuts
 the whole of qld_share, so every pick order and bucket level is covered.
 
 5.2 Runs

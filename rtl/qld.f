@@ -4,6 +4,7 @@ rtl/qld_ram_sp.sv
 rtl/qld_rotator.sv
 rtl/qld_queues.sv
 rtl/qld_intake.sv
+rtl/qld_share_credit.sv
 rtl/qld_share.sv
 rtl/qld_sched_bank.sv
 rtl/qld_sched_stall.sv

@@ -125,6 +125,7 @@ module qld_intake
   localparam int unsigned DATA_COLS_LSB = 16;
   localparam int unsigned HOLD_LSB = 16;
   localparam int unsigned LIMIT_LSB = 8;
+  localparam int unsigned DEBT_LSB = 16;
 
   typedef enum logic [4:0] {
     REG_NONE,
@@ -142,6 +143,8 @@ module qld_intake
     REG_LOAD_TIMEOUT,
     REG_SCHED_CTRL,
     REG_SCHED_STATUS,
+    REG_SHARE_LIMIT,
+    REG_SHARE_GRACE,
     REG_ABORT,
     REG_ABORT_STATUS,
     REG_PERF_CTRL,
@@ -214,6 +217,8 @@ module qld_intake
         unique case (paddr_i[5:2])
           4'd0:    reg_sel = REG_ABORT;
           4'd1:    reg_sel = REG_ABORT_STATUS;
+          4'd2:    reg_sel = REG_SHARE_LIMIT;
+          4'd3:    reg_sel = REG_SHARE_GRACE;
           default: reg_sel = REG_NONE;
         endcase
       end else if (paddr_i[15:6] == 10'h020) begin
@@ -392,6 +397,11 @@ module qld_intake
       REG_LOAD_TIMEOUT:  read_value[TIMEOUT_W-1:0] = sched_cfg_q.load_timeout;
       REG_SCHED_CTRL:    read_value[0] = sched_cfg_q.reserve;
       REG_SCHED_STATUS:  read_value[0] = reserve_effect_i;
+      REG_SHARE_LIMIT: begin
+        read_value[SHARE_LIMIT_W-1:0]       = sched_cfg_q.credit_limit;
+        read_value[DEBT_LSB+:SHARE_LIMIT_W] = sched_cfg_q.debt_limit;
+      end
+      REG_SHARE_GRACE:   read_value[GRACE_W-1:0] = sched_cfg_q.grace;
       REG_ABORT_STATUS:  read_value[NUM_QUEUES-1:0] = abort_busy;
       REG_QUEUE_CFG: begin
         read_value[0]                    = sel_queue_cfg.enable;
@@ -562,6 +572,9 @@ module qld_intake
       sched_cfg_q.stall_passes <= '0;
       sched_cfg_q.load_timeout <= TIMEOUT_RESET;
       sched_cfg_q.reserve      <= 1'b1;
+      sched_cfg_q.credit_limit <= CREDIT_LIMIT_RESET;
+      sched_cfg_q.debt_limit   <= DEBT_LIMIT_RESET;
+      sched_cfg_q.grace        <= GRACE_RESET;
     end else if (reg_write) begin
       unique case (reg_sel)
         REG_QUEUE_CFG: begin
@@ -597,6 +610,11 @@ module qld_intake
         REG_STALL_PASSES: sched_cfg_q.stall_passes <= pwdata_i[STALL_W-1:0];
         REG_LOAD_TIMEOUT: sched_cfg_q.load_timeout <= pwdata_i[TIMEOUT_W-1:0];
         REG_SCHED_CTRL:   sched_cfg_q.reserve <= pwdata_i[0];
+        REG_SHARE_LIMIT: begin
+          sched_cfg_q.credit_limit <= pwdata_i[SHARE_LIMIT_W-1:0];
+          sched_cfg_q.debt_limit   <= pwdata_i[DEBT_LSB+:SHARE_LIMIT_W];
+        end
+        REG_SHARE_GRACE:  sched_cfg_q.grace <= pwdata_i[GRACE_W-1:0];
         default:          ;
       endcase
     end

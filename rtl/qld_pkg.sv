@@ -64,12 +64,17 @@ package qld_pkg;
   localparam int unsigned CREDIT_W = WEIGHT_W + QUANTUM_W;
   localparam int unsigned TOKEN_W = 16;
   localparam int unsigned TOKEN_FRAC = 8;
-  localparam int unsigned PERF_REGS = 9;
+  localparam int unsigned SHARE_LIMIT_W = 16;
+  localparam int unsigned GRACE_W = 20;
+  localparam int unsigned PERF_REGS = 10;
 
   // Signed whole tokens. The debt of a latency job reaches 256 passes of 296 slots.
   localparam int unsigned BUCKET_LEVEL_W = TOKEN_W + 2;
 
-  localparam logic [QUANTUM_W-1:0] QUANTUM_RESET = 16'd64;
+  localparam logic [QUANTUM_W-1:0] QUANTUM_RESET = 16'd8;
+  localparam logic [SHARE_LIMIT_W-1:0] CREDIT_LIMIT_RESET = 16'd1280;
+  localparam logic [SHARE_LIMIT_W-1:0] DEBT_LIMIT_RESET = 16'd1280;
+  localparam logic [GRACE_W-1:0] GRACE_RESET = 20'd2048;
 
   // A chased pass that issues this many bubbles in total is abandoned
   localparam int unsigned CHASE_LIMIT = 32;
@@ -186,6 +191,9 @@ package qld_pkg;
   } slot_entry_t;
 
   typedef struct packed {
+    logic [GRACE_W-1:0]   grace;
+    logic [SHARE_LIMIT_W-1:0]   debt_limit;
+    logic [SHARE_LIMIT_W-1:0]   credit_limit;
     logic [TIMEOUT_W-1:0] load_timeout;
     logic [STALL_W-1:0]   stall_passes;
     logic [TOKEN_W-1:0]   bucket_depth;
@@ -297,6 +305,7 @@ package qld_pkg;
 
   // Counters in register order, PERF_CYCLES first
   typedef struct packed {
+    logic [PERF_W-1:0] forgiven;
     logic [PERF_W-1:0] held;
     logic [PERF_W-1:0] forfeit;
     logic [PERF_W-1:0] granted;

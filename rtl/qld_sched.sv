@@ -214,6 +214,12 @@ module qld_sched
 
   assign occupied_now = occupied_q | first_slot;
 
+  // Backlog and credit-limit flags, not yet read by admission
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [NUM_QUEUES-1:0] share_backlog;
+  logic [NUM_QUEUES-1:0] share_at_limit;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   qld_share #(
       .NUM_CTX   (NUM_CTX),
       .NUM_QUEUES(NUM_QUEUES)
@@ -236,6 +242,8 @@ module qld_sched
       .keep_i         (keep_q),
       .held_pass_i    (held_pass),
       .tokens_o       (tokens_o),
+      .backlog_o      (share_backlog),
+      .at_limit_o     (share_at_limit),
       .perf_snapshot_i(perf_snapshot_i),
       .perf_clear_i   (perf_clear_i),
       .perf_o         (perf_o),

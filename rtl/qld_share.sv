@@ -42,6 +42,10 @@ module qld_share
     output logic [   NUM_CTX-1:0][   NUM_CTX-1:0] ctx_owed_o,
     output logic [   TOKEN_W+1:0]                 tokens_o,
 
+    // Backlog and queues at the credit limit, for admission
+    output logic [NUM_QUEUES-1:0] backlog_o,
+    output logic [NUM_QUEUES-1:0] at_limit_o,
+
     // Counter control and snapshot
     input  logic                                  perf_snapshot_i,
     input  logic                                  perf_clear_i,
@@ -65,13 +69,10 @@ module qld_share
 
   // Admission keys are deficits per unit of weight. RECIP_FRAC fraction bits
   // of 1 / weight, HELD_SHIFT such that a held context counts 1,024 slots.
-  // WAIT_CAP is the most credit a queue gains while it holds no context.
   localparam int unsigned RECIP_FRAC = 16;
   localparam int unsigned RECIP_W = RECIP_FRAC + 1;
   localparam int unsigned HELD_SLOTS_LOG2 = 10;
   localparam int unsigned HELD_SHIFT = RECIP_FRAC - HELD_SLOTS_LOG2;
-  localparam int unsigned WAIT_CAP_LOG2 = 10;
-  localparam logic [DEFICIT_W-1:0] WAIT_CAP = DEFICIT_W'(1 << WAIT_CAP_LOG2);
   localparam int unsigned SCALED_W = 20;
   localparam int unsigned PRODUCT_W = SCALED_W + RECIP_W;
   localparam int unsigned HELD_W = clog2_min1(MAX_CTX + 1);
@@ -201,8 +202,6 @@ module qld_share
   logic                  ev_occ1_q;
   logic                  ev_occ2_q;
   logic [NUM_QUEUES-1:0] backlog_q;
-  logic [NUM_QUEUES-1:0] backlog_prev_q;
-  logic [NUM_QUEUES-1:0] holder_q;
   logic                  occ_any;
   logic                  occ_many;
 
@@ -211,29 +210,25 @@ module qld_share
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ev_issue_q     <= 1'b0;
-      ev_queue_q     <= '0;
-      ev_latency_q   <= 1'b0;
-      ev_keep_q      <= 1'b0;
-      ev_debt_q      <= '0;
-      ev_held_q      <= 1'b0;
-      ev_occ1_q      <= 1'b0;
-      ev_occ2_q      <= 1'b0;
-      backlog_q      <= '0;
-      backlog_prev_q <= '0;
-      holder_q       <= '0;
+      ev_issue_q   <= 1'b0;
+      ev_queue_q   <= '0;
+      ev_latency_q <= 1'b0;
+      ev_keep_q    <= 1'b0;
+      ev_debt_q    <= '0;
+      ev_held_q    <= 1'b0;
+      ev_occ1_q    <= 1'b0;
+      ev_occ2_q    <= 1'b0;
+      backlog_q    <= '0;
     end else begin
-      ev_issue_q     <= slot_i.valid;
-      ev_queue_q     <= issue_queue;
-      ev_latency_q   <= slot_i.valid && issue_latency;
-      ev_keep_q      <= issue_keep;
-      ev_debt_q      <= issue_debt;
-      ev_held_q      <= held_pass_i;
-      ev_occ1_q      <= occ_any && !occ_many;
-      ev_occ2_q      <= occ_many;
-      backlog_q      <= backlog;
-      backlog_prev_q <= backlog_q;
-      holder_q       <= holder;
+      ev_issue_q   <= slot_i.valid;
+      ev_queue_q   <= issue_queue;
+      ev_latency_q <= slot_i.valid && issue_latency;
+      ev_keep_q    <= issue_keep;
+      ev_debt_q    <= issue_debt;
+      ev_held_q    <= held_pass_i;
+      ev_occ1_q    <= occ_any && !occ_many;
+      ev_occ2_q    <= occ_many;
+      backlog_q    <= backlog;
     end
   end
 
@@ -280,93 +275,47 @@ module qld_share
   end
 
   // ---------------------------------------------------------------------------
-  // Rounds
+  // Rounds, deficits and credit totals
   // ---------------------------------------------------------------------------
-  // A round is decided one cycle ahead and its credits are registered, so the
-  // deficits and the granted total take them in the same cycle. The check
-  // sees the deficits before the credits land, so a round never follows a
-  // round directly. Only queues that hold a context can hold a round back,
-  // because a waiting queue cannot be charged.
-  logic [NUM_QUEUES-1:0][DEFICIT_W-1:0] deficit_q;
-  logic [NUM_QUEUES-1:0]                positive;
-  logic [NUM_QUEUES-1:0]                leave;
-  logic                                 round_next;
-  logic                                 round_q;
-  logic [NUM_QUEUES-1:0][ CREDIT_W-1:0] gain_q;
-  logic [NUM_QUEUES-1:0][ CREDIT_W-1:0] wait_gain;
-
-  for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_positive
-    assign positive[q] = !deficit_q[q][DEFICIT_W-1] && (deficit_q[q] != '0);
-  end
-
-  assign leave      = backlog_prev_q & ~backlog_q;
-  assign round_next = (backlog_q != '0) && ((holder_q & positive) == '0) && !round_q;
-
-  // A waiting queue gains at most WAIT_CAP less its positive deficit. The cap
-  // is a power of two, so the room left needs only the low bits of the deficit.
-  for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_wait_gain
-    logic                   negative;
-    logic                   at_cap;
-    logic [WAIT_CAP_LOG2:0] room;
-
-    assign negative = deficit_q[q][DEFICIT_W-1];
-    assign at_cap   = !negative && (deficit_q[q][DEFICIT_W-2:WAIT_CAP_LOG2] != '0);
-
-    always_comb begin
-      if (negative) begin
-        room = (WAIT_CAP_LOG2 + 1)'(WAIT_CAP);
-      end else if (at_cap) begin
-        room = '0;
-      end else begin
-        room = (WAIT_CAP_LOG2 + 1)'(WAIT_CAP) - {1'b0, deficit_q[q][WAIT_CAP_LOG2-1:0]};
-      end
-      wait_gain[q] = (credit_q[q] > CREDIT_W'(room)) ? CREDIT_W'(room) : credit_q[q];
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      round_q <= 1'b0;
-      gain_q  <= '0;
-    end else begin
-      round_q <= round_next;
-      for (int q = 0; q < NUM_QUEUES; q++) begin
-        if (round_next && backlog[q]) begin
-          gain_q[q] <= holder[q] ? credit_q[q] : wait_gain[q];
-        end else begin
-          gain_q[q] <= '0;
-        end
-      end
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Deficits
-  // ---------------------------------------------------------------------------
-  // A queue credited in a round is backlogged in that cycle, so a credit and
-  // a forfeit never meet on one queue.
-  logic [NUM_QUEUES-1:0][DEFICIT_W-1:0] deficit_d;
-  logic [NUM_QUEUES-1:0][DEFICIT_W-1:0] forfeit_amount;
-  logic [NUM_QUEUES-1:0]                forfeit;
+  // deficit_q, round_q and forfeit keep the names that the harness trace reads
   logic [NUM_QUEUES-1:0]                charge;
+  logic [NUM_QUEUES-1:0][DEFICIT_W-1:0] deficit_q;
+  logic                                 round_q;
+  logic [NUM_QUEUES-1:0]                forfeit;
+  logic [NUM_QUEUES-1:0]                at_limit;
+  logic [    PERF_W-1:0]                granted;
+  logic [    PERF_W-1:0]                forfeited;
+  logic [    PERF_W-1:0]                forgiven;
 
   always_comb begin
     for (int q = 0; q < NUM_QUEUES; q++) begin
       charge[q] = ev_issue_q && (ev_queue_q == QUEUE_W'(q));
-      forfeit[q] = leave[q] && positive[q];
-      forfeit_amount[q] = forfeit[q] ? deficit_q[q] : '0;
-      deficit_d[q]      = (forfeit[q] ? '0 : deficit_q[q]) + DEFICIT_W'(gain_q[q])
-                          - DEFICIT_W'(charge[q]);
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      deficit_q <= '0;
-    end else begin
-      deficit_q <= deficit_d;
-    end
-  end
+  qld_share_credit #(
+      .NUM_QUEUES(NUM_QUEUES)
+  ) u_credit (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .queue_cfg_i   (queue_cfg_i),
+      .sched_cfg_i   (sched_cfg_i),
+      .credit_i      (credit_q),
+      .backlog_i     (backlog_q),
+      .backlog_next_i(backlog),
+      .issue_i       (ev_issue_q),
+      .charge_i      (charge),
+      .deficit_o     (deficit_q),
+      .at_limit_o    (at_limit),
+      .round_o       (round_q),
+      .forfeit_o     (forfeit),
+      .granted_o     (granted),
+      .forfeited_o   (forfeited),
+      .forgiven_o    (forgiven)
+  );
+
+  assign backlog_o  = backlog_q;
+  assign at_limit_o = at_limit;
 
   // Keys for the picks, saturated to KEY_W
   logic [NUM_QUEUES-1:0][KEY_W-1:0] key_q;
@@ -571,86 +520,6 @@ module qld_share
   end
 
   // ---------------------------------------------------------------------------
-  // Credit totals
-  // ---------------------------------------------------------------------------
-  // The granted and forfeited totals take up to NUM_QUEUES terms a cycle. They
-  // are kept in carry-save form, a sum word and a carry word, so each cycle is
-  // only a tree of 3:2 compressors with no carry chain. Word 0 of every term
-  // is the granted total and word 1 the forfeited total.
-  typedef logic [1:0][PERF_W-1:0] pair_t;
-
-  function automatic int unsigned csa_terms(int unsigned level);
-    int unsigned count;
-    count = NUM_QUEUES + 2;
-    for (int l = 0; l < 8; l++) begin
-      if (l < int'(level)) begin
-        count = (count / 3) * 2 + (count % 3);
-      end
-    end
-    return count;
-  endfunction
-
-  function automatic int unsigned csa_levels();
-    int unsigned levels;
-    levels = 0;
-    for (int l = 0; l < 8; l++) begin
-      if (csa_terms(l) > 2) begin
-        levels = l + 1;
-      end
-    end
-    return levels;
-  endfunction
-
-  localparam int unsigned CSA_LEVELS = csa_levels();
-
-  pair_t total_sum_q;
-  pair_t total_carry_q;
-
-  for (genvar l = 0; l <= CSA_LEVELS; l++) begin : g_csa
-    localparam int unsigned TERMS = csa_terms(l);
-    pair_t [TERMS-1:0] terms;
-
-    if (l == 0) begin : g_input
-      assign terms[0] = total_sum_q;
-      assign terms[1] = total_carry_q;
-      for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_term
-        assign terms[q+2][0] = PERF_W'(gain_q[q]);
-        assign terms[q+2][1] = forfeit_amount[q];
-      end
-    end else begin : g_compress
-      localparam int unsigned ABOVE = csa_terms(l - 1);
-      for (genvar k = 0; k < ABOVE / 3; k++) begin : g_triple
-        for (genvar w = 0; w < 2; w++) begin : g_word
-          logic [PERF_W-1:0] a;
-          logic [PERF_W-1:0] b;
-          logic [PERF_W-1:0] c;
-          logic [PERF_W-2:0] majority;
-          assign a = g_csa[l-1].terms[3*k][w];
-          assign b = g_csa[l-1].terms[3*k+1][w];
-          assign c = g_csa[l-1].terms[3*k+2][w];
-          assign majority = (a[PERF_W-2:0] & b[PERF_W-2:0])
-                            | (c[PERF_W-2:0] & (a[PERF_W-2:0] | b[PERF_W-2:0]));
-          assign terms[2*k][w] = a ^ b ^ c;
-          assign terms[2*k+1][w] = {majority, 1'b0};
-        end
-      end
-      for (genvar k = 0; k < ABOVE % 3; k++) begin : g_pass
-        assign terms[2*(ABOVE/3)+k] = g_csa[l-1].terms[3*(ABOVE/3)+k];
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      total_sum_q   <= '0;
-      total_carry_q <= '0;
-    end else begin
-      total_sum_q   <= g_csa[CSA_LEVELS].terms[0];
-      total_carry_q <= g_csa[CSA_LEVELS].terms[1];
-    end
-  end
-
-  // ---------------------------------------------------------------------------
   // Token bucket
   // ---------------------------------------------------------------------------
   // The level is signed and kept in 1/256 slot. Refill and cap come first,
@@ -709,16 +578,11 @@ module qld_share
   logic  [NUM_QUEUES-1:0][   PERF_W-1:0] charged_snap_q;
   logic  [NUM_QUEUES-1:0][DEFICIT_W-1:0] deficit_snap_q;
 
-  logic  [    PERF_W-1:0]                granted;
-  logic  [    PERF_W-1:0]                forfeited;
-
-  assign granted   = total_sum_q[0] + total_carry_q[0];
-  assign forfeited = total_sum_q[1] + total_carry_q[1];
-
   always_comb begin
-    count_now         = count_q;
-    count_now.granted = granted;
-    count_now.forfeit = forfeited;
+    count_now          = count_q;
+    count_now.granted  = granted;
+    count_now.forfeit  = forfeited;
+    count_now.forgiven = forgiven;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -763,66 +627,31 @@ module qld_share
   // Checks
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
-  // Exact totals summed in the cycle of each event
-  logic [    PERF_W-1:0] exact_granted_q;
-  logic [    PERF_W-1:0] exact_forfeited_q;
-  logic [    PERF_W-1:0] exact_charged_q;
-  logic [    PERF_W-1:0] deficit_sum;
-  logic [    PERF_W-1:0] charged_sum;
-  logic [    PERF_W-1:0] step_granted;
-  logic [    PERF_W-1:0] step_forfeited;
-  logic [NUM_QUEUES-1:0] positive_small;
-  logic [NUM_QUEUES-1:0] credited;
-  logic [NUM_QUEUES-1:0] wait_capped;
-  logic [NUM_QUEUES-1:0] deficit_over_cap;
+  // Charged total summed in the cycle of each slot
+  logic [PERF_W-1:0] exact_charged_q;
+  logic [PERF_W-1:0] deficit_sum;
+  logic [PERF_W-1:0] charged_sum;
 
   always_comb begin
-    deficit_sum    = '0;
-    charged_sum    = '0;
-    step_granted   = '0;
-    step_forfeited = '0;
+    deficit_sum = '0;
+    charged_sum = '0;
     for (int q = 0; q < NUM_QUEUES; q++) begin
-      deficit_sum         = deficit_sum + deficit_q[q];
-      charged_sum         = charged_sum + charged_q[q];
-      step_granted        = step_granted + PERF_W'(gain_q[q]);
-      step_forfeited      = step_forfeited + forfeit_amount[q];
-      positive_small[q]   = !positive[q] || (deficit_q[q] < DEFICIT_W'(1 << CREDIT_W));
-      credited[q]         = (gain_q[q] != '0);
-      deficit_over_cap[q] = !deficit_d[q][DEFICIT_W-1] && (deficit_d[q] > WAIT_CAP);
-    end
-  end
-
-  // Queues credited as waiting in this cycle's round
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      wait_capped <= '0;
-    end else begin
-      wait_capped <= {NUM_QUEUES{round_next}} & backlog & ~holder;
+      deficit_sum = deficit_sum + deficit_q[q];
+      charged_sum = charged_sum + charged_q[q];
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      exact_granted_q   <= '0;
-      exact_forfeited_q <= '0;
-      exact_charged_q   <= '0;
+      exact_charged_q <= '0;
     end else begin
-      exact_granted_q   <= exact_granted_q + step_granted;
-      exact_forfeited_q <= exact_forfeited_q + step_forfeited;
-      exact_charged_q   <= exact_charged_q + PERF_W'(ev_issue_q);
+      exact_charged_q <= exact_charged_q + PERF_W'(ev_issue_q);
     end
   end
 
-  `QLD_ASSERT(a_credit_conserved, granted == charged_sum + forfeited + deficit_sum)
+  // Totals wrap at 2^32 together, so the identity holds modulo 2^32
+  `QLD_ASSERT(a_credit_conserved, granted == charged_sum + forfeited - forgiven + deficit_sum)
   `QLD_ASSERT(a_charged_total, charged_sum == exact_charged_q)
-  `QLD_ASSERT(a_granted_total, granted == exact_granted_q)
-  `QLD_ASSERT(a_forfeited_total, forfeited == exact_forfeited_q)
-  `QLD_ASSERT(a_positive_bound, &positive_small)
-  `QLD_ASSERT(a_round_spacing, round_q |=> !round_q)
-  `QLD_ASSERT(a_credit_in_round, credited != '0 |-> round_q)
-  `QLD_ASSERT(a_credit_backlogged, (credited & ~backlog_q) == '0)
-  `QLD_ASSERT(a_forfeit_apart, (forfeit & credited) == '0)
-  `QLD_ASSERT(a_wait_cap, (wait_capped & credited & deficit_over_cap) == '0)
   `QLD_ASSERT(a_bucket_cap, BUCKET_W'(level_q) <= cap || sched_cfg_i.bucket_depth != depth_q)
   `QLD_ASSERT_KNOWN(a_order_known, {ctx_ahead_o, queue_ahead_o})
   `QLD_ASSERT_KNOWN(a_tokens_known, tokens_o)

@@ -30,6 +30,7 @@
 
 /* Scheduling */
 #define QLD_QUANTUM              0x0020u
+#define QLD_QUANTUM_RESET        8u
 #define QLD_BUCKET_RATE          0x0024u
 #define QLD_BUCKET_DEPTH         0x0028u
 #define QLD_BUCKET_LEVEL         0x002Cu
@@ -40,6 +41,12 @@
 #define QLD_SCHED_CTRL_RESERVE   (1u << 0)
 #define QLD_SCHED_STATUS         0x003Cu
 #define QLD_SCHED_STATUS_RESERVE (1u << 0)
+#define QLD_SHARE_LIMIT          0x0048u
+#define QLD_SHARE_LIMIT_VALUE(credit, debt) \
+  (((uint32_t)(credit) & 0xFFFFu) | (((uint32_t)(debt) & 0xFFFFu) << 16))
+#define QLD_SHARE_LIMIT_RESET    QLD_SHARE_LIMIT_VALUE(1280u, 1280u)
+#define QLD_SHARE_GRACE          0x004Cu
+#define QLD_SHARE_GRACE_RESET    2048u
 
 /* Performance counters, read from the latest snapshot */
 #define QLD_PERF_CTRL            0x0800u
@@ -54,6 +61,7 @@
 #define QLD_PERF_GRANTED         0x081Cu
 #define QLD_PERF_FORFEIT         0x0820u
 #define QLD_PERF_HELD            0x0824u
+#define QLD_PERF_FORGIVEN        0x0828u
 #define QLD_PERF_CHARGED(q)      (0x0840u + 4u * (q))
 #define QLD_QUEUE_DEFICIT(q)     (0x0880u + 4u * (q))
 

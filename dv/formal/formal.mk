@@ -15,8 +15,8 @@ FORMAL_CI_RUNS := $(filter-out qld_sched-prove,$(FORMAL_RUNS))
 
 # Property modules bound into the Verilator builds
 FORMAL_SVA     := dv/formal/qld_queues_props.sv dv/formal/qld_out_props.sv \
-                  dv/formal/qld_ctxmem_props.sv dv/formal/qld_share_props.sv \
-                  dv/formal/qld_sched_props.sv
+                  dv/formal/qld_ctxmem_props.sv dv/formal/qld_share_credit_props.sv \
+                  dv/formal/qld_share_props.sv dv/formal/qld_sched_props.sv
 
 .PHONY: formal formal-ci $(addprefix formal-,$(FORMAL_RUNS))
 

@@ -1,5 +1,5 @@
 // =============================================================================
-// qld_share_props.sv : credit conservation and bucket bounds
+// qld_share_props.sv : credit conservation, limits and bucket bounds
 // =============================================================================
 
 `include "qld_prop.svh"
@@ -30,6 +30,7 @@ module qld_share_props
     // Live totals
     input logic        [    PERF_W-1:0]                granted,
     input logic        [    PERF_W-1:0]                forfeited,
+    input logic        [    PERF_W-1:0]                forgiven,
     input logic        [NUM_QUEUES-1:0][   PERF_W-1:0] charged_q,
     input logic        [NUM_QUEUES-1:0][DEFICIT_W-1:0] deficit_q,
     input logic                                        ev_issue_q,
@@ -37,10 +38,7 @@ module qld_share_props
     input logic signed [   LEVEL_W-1:0]                level_q,
     input logic                                        ev_latency_q,
     input logic                                        ev_keep_q,
-    input logic        [    DEBT_W-1:0]                ev_debt_q,
-    input logic        [NUM_QUEUES-1:0][ CREDIT_W-1:0] gain_q,
-    input logic        [NUM_QUEUES-1:0][DEFICIT_W-1:0] forfeit_amount,
-    input logic        [NUM_QUEUES-1:0]                charge
+    input logic        [    DEBT_W-1:0]                ev_debt_q
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -125,53 +123,53 @@ module qld_share_props
     end
   end
 
-  // Credit of each queue, summed as it moves, and the deficit that follows
-  // from it
-  logic [NUM_QUEUES-1:0][   PERF_W-1:0] granted_to_q;
-  logic [NUM_QUEUES-1:0][   PERF_W-1:0] forfeited_by_q;
-  logic [NUM_QUEUES-1:0][DEFICIT_W-1:0] owed_q;
-  logic [    PERF_W-1:0]                granted_exact;
-  logic [    PERF_W-1:0]                forfeited_exact;
+  // Limits of the cycle before, and whether the debt limit has ever fallen.
+  // A lowered debt limit can leave a deficit below it until it is paid back.
+  logic [SHARE_LIMIT_W-1:0] credit_limit_q;
+  logic [SHARE_LIMIT_W-1:0] debt_limit_q;
+  logic                     debt_lowered;
+  logic                     debt_lowered_q;
+
+  assign debt_lowered = debt_lowered_q || (sched_cfg_i.debt_limit < debt_limit_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      granted_to_q   <= '0;
-      forfeited_by_q <= '0;
-      owed_q         <= '0;
+      credit_limit_q <= CREDIT_LIMIT_RESET;
+      debt_limit_q   <= DEBT_LIMIT_RESET;
+      debt_lowered_q <= 1'b0;
     end else begin
-      for (int q = 0; q < NUM_QUEUES; q++) begin
-        granted_to_q[q] <= granted_to_q[q] + PERF_W'(gain_q[q]);
-        forfeited_by_q[q] <= forfeited_by_q[q] + forfeit_amount[q];
-        owed_q[q] <= owed_q[q] - forfeit_amount[q] + DEFICIT_W'(gain_q[q]) - DEFICIT_W'(charge[q]);
-      end
-    end
-  end
-
-  always_comb begin
-    granted_exact   = '0;
-    forfeited_exact = '0;
-    for (int q = 0; q < NUM_QUEUES; q++) begin
-      granted_exact   = granted_exact + granted_to_q[q];
-      forfeited_exact = forfeited_exact + forfeited_by_q[q];
+      credit_limit_q <= sched_cfg_i.credit_limit;
+      debt_limit_q   <= sched_cfg_i.debt_limit;
+      debt_lowered_q <= debt_lowered;
     end
   end
 
   // ---------------------------------------------------------------------------
   // Properties
   // ---------------------------------------------------------------------------
-  // The deficit moves only by credit, charges and forfeits, so granted equals
-  // charged plus forfeited plus outstanding for every queue
-  for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_queue
-    `QLD_PROVE(p_queue_accounted, deficit_q[q] == owed_q[q])
+  // A deficit never leaves plus or minus 2^16 - 1, the widest limits, so the
+  // sums that form the next deficit never wrap
+  localparam logic signed [DEFICIT_W-1:0] DEFICIT_RANGE = DEFICIT_W'((1 << SHARE_LIMIT_W) - 1);
+
+  for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_range
+    `QLD_PROVE(p_deficit_range, $signed(deficit_q[q]) <= DEFICIT_RANGE && $signed(deficit_q[q]
+               ) >= -DEFICIT_RANGE)
   end
 
-  `QLD_PROVE(p_granted_total, granted == granted_exact)
-  `QLD_PROVE(p_forfeited_total, forfeited == forfeited_exact)
+  // Every deficit lies within the limits. The credit limit applies from the
+  // cycle after it is written, and the debt limit while it has never fallen.
+  for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_queue
+    `QLD_PROVE(p_credit_limit, sched_cfg_i.credit_limit != credit_limit_q || $signed(deficit_q[q]
+               ) <= $signed(DEFICIT_W'(sched_cfg_i.credit_limit)))
+    `QLD_PROVE(p_debt_limit, debt_lowered || $signed(deficit_q[q]) >= -$signed(
+               DEFICIT_W'(sched_cfg_i.debt_limit)))
+  end
 
   // Totals wrap at 2^32 together, so the identity holds modulo 2^32
-  `QLD_PROVE(p_credit_conserved, granted == charged_sum + forfeited + deficit_sum)
-  `QLD_PROVE(p_snapshot_conserved,
-             perf_o.granted == charged_snap_sum + perf_o.forfeit + deficit_snap_sum)
+  `QLD_PROVE(p_credit_conserved, granted == charged_sum + forfeited - forgiven + deficit_sum)
+  `QLD_PROVE(
+      p_snapshot_conserved,
+      perf_o.granted == charged_snap_sum + perf_o.forfeit - perf_o.forgiven + deficit_snap_sum)
   `QLD_PROVE(p_every_slot_charged, charged_sum == issued_q - PERF_W'(ev_issue_q))
   `QLD_PROVE(p_charge_queue, {1'b0, ev_queue_q} < QUEUE_LIMIT)
   // The bucket stays at or below its depth and above the largest debt. A
@@ -189,6 +187,11 @@ module qld_share_props
   // ---------------------------------------------------------------------------
   `QLD_REACH(r_totals_moving, granted != '0 && deficit_sum != '0 && charged_sum != '0)
   `QLD_REACH(r_forfeit_seen, perf_o.forfeit != '0 && perf_o.granted != '0)
+  `QLD_REACH(r_forgiven_seen, perf_o.forgiven != '0 && perf_o.granted != '0)
+  `QLD_REACH(r_credit_at_limit,
+             deficit_q[0] == DEFICIT_W'(sched_cfg_i.credit_limit) && sched_cfg_i.credit_limit != '0)
+  `QLD_REACH(r_debt_at_limit,
+             deficit_q[1] == -DEFICIT_W'(sched_cfg_i.debt_limit) && sched_cfg_i.debt_limit != '0)
   `QLD_REACH(r_bucket_full, level == cap && depth_q != '0)
   `QLD_REACH(r_bucket_drained, level == '0 && depth_q > 16'd2 && sched_cfg_i.bucket_rate != '0)
   `QLD_REACH(r_bucket_debt, debit_q && keep_q && level < 0 && level == floor_q)
@@ -200,28 +203,26 @@ bind qld_share qld_share_props #(
     .NUM_CTX   (NUM_CTX),
     .NUM_QUEUES(NUM_QUEUES)
 ) u_share_props (
-    .clk_i         (clk_i),
-    .rst_ni        (rst_ni),
-    .queue_cfg_i   (queue_cfg_i),
-    .sched_cfg_i   (sched_cfg_i),
-    .code_cfg_i    (code_cfg_i),
-    .ctx_info_i    (ctx_info_i),
-    .slot_i        (slot_i),
-    .tokens_o      (tokens_o),
-    .perf_o        (perf_o),
-    .charged_o     (charged_o),
-    .deficit_o     (deficit_o),
-    .granted       (granted),
-    .forfeited     (forfeited),
-    .charged_q     (charged_q),
-    .deficit_q     (deficit_q),
-    .ev_issue_q    (ev_issue_q),
-    .ev_queue_q    (ev_queue_q),
-    .level_q       (level_q),
-    .ev_latency_q  (ev_latency_q),
-    .ev_keep_q     (ev_keep_q),
-    .ev_debt_q     (ev_debt_q),
-    .gain_q        (gain_q),
-    .forfeit_amount(forfeit_amount),
-    .charge        (charge)
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .queue_cfg_i (queue_cfg_i),
+    .sched_cfg_i (sched_cfg_i),
+    .code_cfg_i  (code_cfg_i),
+    .ctx_info_i  (ctx_info_i),
+    .slot_i      (slot_i),
+    .tokens_o    (tokens_o),
+    .perf_o      (perf_o),
+    .charged_o   (charged_o),
+    .deficit_o   (deficit_o),
+    .granted     (granted),
+    .forfeited   (forfeited),
+    .forgiven    (forgiven),
+    .charged_q   (charged_q),
+    .deficit_q   (deficit_q),
+    .ev_issue_q  (ev_issue_q),
+    .ev_queue_q  (ev_queue_q),
+    .level_q     (level_q),
+    .ev_latency_q(ev_latency_q),
+    .ev_keep_q   (ev_keep_q),
+    .ev_debt_q   (ev_debt_q)
 );

@@ -33,6 +33,10 @@ module intake_bench
   localparam logic [31:0] ID_VALUE = 32'h514C_4401;
   localparam logic [31:0] LLR_RESET = 32'hFFFF_1111;
   localparam logic [19:0] TIMEOUT_RESET = 20'd65536;
+  localparam logic [15:0] QUANTUM_VALUE = 16'd8;
+  localparam logic [15:0] CREDIT_LIMIT_VALUE = 16'd1280;
+  localparam logic [15:0] DEBT_LIMIT_VALUE = 16'd1280;
+  localparam logic [19:0] GRACE_VALUE = 20'd2048;
 
   // Register addresses
   localparam logic [15:0] A_ID = 16'h0000;
@@ -51,6 +55,7 @@ module intake_bench
   localparam logic [15:0] A_SCHED_STATUS = 16'h003C;
   localparam logic [15:0] A_ABORT = 16'h0040;
   localparam logic [15:0] A_ABORT_STATUS = 16'h0044;
+  localparam logic [15:0] A_SHARE_LIMIT = 16'h0048;
   localparam logic [15:0] A_QUEUE_CFG = 16'h0100;
   localparam logic [15:0] A_QUEUE_LEVEL = 16'h0140;
   localparam logic [15:0] A_LLR_TABLE = 16'h0200;
@@ -240,6 +245,7 @@ module intake_bench
     CV_UNMAPPED,
     CV_READ_ONLY,
     CV_ABORT_BAD,
+    CV_SHARE_WRITE,
     CV_COUNT
   } cover_e;
 
@@ -313,8 +319,11 @@ module intake_bench
     m_code_cfg = '0;
     for (int t = 0; t < LLR_TABLES; t++) m_llr[t] = LLR_RESET;
     m_sched              = '0;
-    m_sched.quantum      = QUANTUM_RESET;
+    m_sched.quantum      = QUANTUM_VALUE;
     m_sched.load_timeout = TIMEOUT_RESET;
+    m_sched.credit_limit = CREDIT_LIMIT_VALUE;
+    m_sched.debt_limit   = DEBT_LIMIT_VALUE;
+    m_sched.grace        = GRACE_VALUE;
     m_sched.reserve      = 1'b1;
     m_err                = '0;
     m_irq_enable         = '0;
@@ -365,6 +374,8 @@ module intake_bench
     R_SCHED_STATUS,
     R_ABORT,
     R_ABORT_STATUS,
+    R_SHARE_LIMIT,
+    R_SHARE_GRACE,
     R_QUEUE_CFG,
     R_QUEUE_LEVEL,
     R_LLR_TABLE,
@@ -417,10 +428,12 @@ module intake_bench
       'h003C:  found.name = R_SCHED_STATUS;
       'h0040:  found.name = R_ABORT;
       'h0044:  found.name = R_ABORT_STATUS;
+      'h0048:  found.name = R_SHARE_LIMIT;
+      'h004C:  found.name = R_SHARE_GRACE;
       'h0800:  found.name = R_PERF_CTRL;
       default: ;
     endcase
-    if (a >= 'h0804 && a <= 'h0824) begin
+    if (a >= 'h0804 && a <= 'h0828) begin
       found.name  = R_PERF_COUNT;
       found.index = (a - 'h0804) / 4;
     end
@@ -565,6 +578,8 @@ module intake_bench
       R_LOAD_TIMEOUT:  value = 32'(m_sched.load_timeout);
       R_SCHED_CTRL:    value = 32'(m_sched.reserve);
       R_SCHED_STATUS:  value = 32'(reserve_effect);
+      R_SHARE_LIMIT:   value = {m_sched.debt_limit, m_sched.credit_limit};
+      R_SHARE_GRACE:   value = 32'(m_sched.grace);
       R_ABORT:         value = '0;
       R_ABORT_STATUS: begin
         for (int q = 0; q < int'(NUM_QUEUES); q++) value[q] = m_abort_wait[q] != 0;
@@ -614,6 +629,15 @@ module intake_bench
       R_STALL_PASSES: m_sched.stall_passes = data[7:0];
       R_LOAD_TIMEOUT: m_sched.load_timeout = data[19:0];
       R_SCHED_CTRL:   m_sched.reserve = data[0];
+      R_SHARE_LIMIT: begin
+        m_sched.credit_limit = data[15:0];
+        m_sched.debt_limit   = data[31:16];
+        seen[CV_SHARE_WRITE]++;
+      end
+      R_SHARE_GRACE: begin
+        m_sched.grace = data[19:0];
+        seen[CV_SHARE_WRITE]++;
+      end
       R_ABORT: begin
         m_abort_next  = 1'b1;
         m_abort_queue = data[3:0];
@@ -760,7 +784,9 @@ module intake_bench
       return A_CODE_TABLE + 16'('h4000 * k) + 16'(32 * s) + 16'(4 * below(chance(85) ? 5 : 8));
     end else if (pick < 72) begin
       data = value;
-      case (below(4))
+      case (below(
+          4
+      ))
         0: return A_STALL_PASSES;
         1: return A_LOAD_TIMEOUT;
         2: return A_SCHED_CTRL;
@@ -768,7 +794,7 @@ module intake_bench
       endcase
     end else if (pick < 76) begin
       data = value & 32'h3;
-      return A_PERF_CTRL + (chance(50) ? 16'(4 * below(10)) : 16'd0);
+      return A_PERF_CTRL + (chance(50) ? 16'(4 * below(11)) : 16'd0);
     end else if (pick < 80) begin
       data = value;
       return chance(50) ? A_PERF_CHARGED + 16'(4 * q) : A_QUEUE_DEFICIT + 16'(4 * q);
@@ -777,7 +803,7 @@ module intake_bench
       return chance(50) ? A_QUEUE_LEVEL + 16'(4 * q) : A_ID + 16'(4 * below(4));
     end else if (pick < 92) begin
       data = value;
-      return A_QUANTUM + 16'(4 * below(4));
+      return chance(60) ? A_QUANTUM + 16'(4 * below(4)) : A_SHARE_LIMIT + 16'(4 * below(3));
     end else if (pick < 95) begin
       data = value;
       return A_BUILD + 16'(chance(50) ? 1 + below(3) : 4 * below(20));
@@ -903,7 +929,7 @@ module intake_bench
 
     // Slowly varying inputs
     if (chance(10)) begin
-      perf    = perf_t'({8{next_random()}});
+      perf    = perf_t'({PERF_REGS{next_random()}});
       charged = {NUM_QUEUES{next_random()}};
       deficit = {NUM_QUEUES{next_random()}};
       tokens  = 18'(next_random());

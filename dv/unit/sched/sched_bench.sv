@@ -11,6 +11,9 @@ module sched_bench
     parameter int              CYCLES       = 30000,
     parameter int unsigned     LATENCY_MASK = 0,
     parameter int              QUANTUM      = 8,
+    parameter int              CREDIT_LIMIT = 120,
+    parameter int              DEBT_LIMIT   = 90,
+    parameter int              GRACE        = 100,
     parameter int              RATE         = 0,
     parameter int              DEPTH        = 0,
     parameter int              CHUNKS       = 6,
@@ -49,7 +52,8 @@ module sched_bench
   localparam int NO_VERSION = -1;
   localparam int VOID_VERSION = -2;
   localparam int WEIGHTS = 9;
-  localparam int WAIT_CAP = 1024;
+  localparam int GRACE_STEP = 64;
+  localparam longint ISSUED_TOP = (longint'(1) << (QUANTUM_W + WEIGHT_W + 5)) - 1;
   localparam int TIER = 1 << 20;
   localparam int RESERVE_PPM = 1000;
 
@@ -339,11 +343,18 @@ module sched_bench
   // Fair-share reference
   longint     ref_deficit          [NUM_QUEUES];
   bit         ref_backlog_q        [NUM_QUEUES];
-  bit         ref_backlog_prev_q   [NUM_QUEUES];
   bit         ref_round_q;
   longint     ref_gain_q           [NUM_QUEUES];
   longint     ref_granted;
   longint     ref_forfeited;
+  longint     ref_forgiven;
+  longint     ref_weight_sum_q;
+  longint     ref_span_q;
+  bit         ref_span_live_q;
+  longint     ref_issued_q;
+  longint     ref_spent_q;
+  int         ref_prescale_q;
+  int         ref_idle_steps_q     [NUM_QUEUES];
   longint     ref_charged          [NUM_QUEUES];
   bit         ref_ev_issue;
   int         ref_ev_queue;
@@ -373,6 +384,8 @@ module sched_bench
   int         seen_cancel;
   int         seen_round;
   int         seen_forfeit;
+  int         seen_forgiven;
+  int         seen_grace_end;
   int         seen_latency_pick;
   int         seen_from_s;
   int         seen_hold;
@@ -403,7 +416,6 @@ module sched_bench
   bit         bulk_reserved_pop;
   int         seen_bulk_reserved;
   int         seen_reserve_set;
-  bit         ref_holder_q         [NUM_QUEUES];
   bit         hist_ready_ctx       [   HISTORY] [   NUM_CTX];
   ctx_state_e hist_state           [   HISTORY] [   NUM_CTX];
   int         hist_held_count      [   HISTORY] [NUM_QUEUES];
@@ -586,13 +598,12 @@ module sched_bench
   task automatic model_reset();
     for (int q = 0; q < NUM_QUEUES; q++) begin
       fifo[q].delete();
-      next_seq[q]           = 0;
-      ref_deficit[q]        = 0;
-      ref_backlog_q[q]      = 1'b0;
-      ref_holder_q[q]       = 1'b0;
-      ref_backlog_prev_q[q] = 1'b0;
-      ref_gain_q[q]         = 0;
-      ref_charged[q]        = 0;
+      next_seq[q]         = 0;
+      ref_deficit[q]      = 0;
+      ref_backlog_q[q]    = 1'b0;
+      ref_gain_q[q]       = 0;
+      ref_idle_steps_q[q] = 0;
+      ref_charged[q]      = 0;
     end
     for (int c = 0; c < NUM_CTX; c++) begin
       ctx_job[c]      = -1;
@@ -645,6 +656,13 @@ module sched_bench
     ref_round_q        = 1'b0;
     ref_granted        = 0;
     ref_forfeited      = 0;
+    ref_forgiven       = 0;
+    ref_weight_sum_q   = 0;
+    ref_span_q         = 0;
+    ref_span_live_q    = 1'b0;
+    ref_issued_q       = 0;
+    ref_spent_q        = 0;
+    ref_prescale_q     = 0;
     ref_ev_issue       = 1'b0;
     ref_ev_queue       = 0;
     ref_ev_latency     = 1'b0;
@@ -666,6 +684,8 @@ module sched_bench
     for (int i = 0; i < HISTORY; i++) hist_reserve[i] = 1'b1;
     sched_cfg.reserve    = 1'b1;
     seen_forfeit         = 0;
+    seen_forgiven        = 0;
+    seen_grace_end       = 0;
     seen_latency_pick    = 0;
     seen_from_s          = 0;
     seen_hold            = 0;
@@ -746,6 +766,9 @@ module sched_bench
     sched_cfg.stall_passes = STALL_W'(STALL);
     sched_cfg.load_timeout = TIMEOUT_W'(65536);
     sched_cfg.reserve      = 1'b1;
+    sched_cfg.credit_limit = SHARE_LIMIT_W'(CREDIT_LIMIT);
+    sched_cfg.debt_limit   = SHARE_LIMIT_W'(DEBT_LIMIT);
+    sched_cfg.grace        = GRACE_W'(GRACE);
 
     passed                 = 0;
     failed                 = 0;
@@ -1604,14 +1627,11 @@ module sched_bench
 
   task automatic check_accounting(int h);
     bit     backlog        [NUM_QUEUES];
-    bit     holder         [NUM_QUEUES];
-    longint owed_before    [NUM_QUEUES];
-    longint room;
-    bit     leave          [NUM_QUEUES];
-    bit     positive       [NUM_QUEUES];
+    bit     expire         [NUM_QUEUES];
+    bit     charge;
     bit     round_next;
-    bit     any_backlog;
-    bit     any_positive;
+    longint settled;
+    longint weight_sum;
     int     occupied_count;
     int     issue_job;
     longint next_level;
@@ -1649,20 +1669,24 @@ module sched_bench
           snap_count[4],
           snap_count[5]
           ));
-      check(perf.granted == PERF_W'(snap_count[6]) && perf.forfeit == PERF_W'(snap_count[7]),
-            $sformatf(
-            "granted %0d forfeited %0d, expected %0d %0d",
-            perf.granted,
-            perf.forfeit,
-            snap_count[6],
-            snap_count[7]
-            ));
+      check(
+          perf.granted == PERF_W'(snap_count[6]) && perf.forfeit == PERF_W'(snap_count[7])
+              && perf.forgiven == PERF_W'(snap_count[9]),
+          $sformatf(
+          "granted %0d forfeited %0d forgiven %0d, expected %0d %0d %0d",
+          perf.granted,
+          perf.forfeit,
+          perf.forgiven,
+          snap_count[6],
+          snap_count[7],
+          snap_count[9]
+          ));
     end
 
     // Credit conservation within one snapshot, as software sees it
     begin
       logic [PERF_W-1:0] sum;
-      sum = perf.forfeit;
+      sum = perf.forfeit - perf.forgiven;
       for (int q = 0; q < NUM_QUEUES; q++) sum = sum + charged[q] + deficit[q];
       check(perf.granted == sum, "credit not conserved in the snapshot");
     end
@@ -1677,57 +1701,68 @@ module sched_bench
       for (int r = 0; r < 6; r++) snap_count[r] = ref_count[r];
       snap_count[6] = ref_granted;
       snap_count[7] = ref_forfeited;
+      snap_count[9] = ref_forgiven;
     end
 
     // Backlog as defined: a head waiting or a job admitted and not decided
     for (int q = 0; q < NUM_QUEUES; q++) begin
       backlog[q] = fifo[q].size() != 0;
-      holder[q]  = 1'b0;
     end
     for (int c = 0; c < NUM_CTX; c++) begin
       if (ctx_info[c].state == CTX_LOADING || ctx_info[c].state == CTX_READY
           || ctx_info[c].state == CTX_DECODING) begin
         backlog[int'(ctx_info[c].queue)] = 1'b1;
-        holder[int'(ctx_info[c].queue)]  = 1'b1;
       end
     end
 
-    // Rounds and deficits, with the registers of qld_share
-    any_backlog  = 1'b0;
-    any_positive = 1'b0;
-    for (int q = 0; q < NUM_QUEUES; q++) begin
-      positive[q] = ref_deficit[q] > 0;
-      leave[q]    = ref_backlog_prev_q[q] && !ref_backlog_q[q];
-      any_backlog = any_backlog || ref_backlog_q[q];
-      any_positive = any_positive || (ref_holder_q[q] && positive[q]);
-      owed_before[q] = ref_deficit[q];
-    end
-    round_next = any_backlog && !any_positive && !ref_round_q;
-
+    // Rounds, limits and grace, with the registers of qld_share. A round is
+    // due once QUANTUM x W slots have issued, W and its product being
+    // registered one after the other. Idle time counts in 64-cycle steps.
+    round_next = ref_span_live_q && !ref_round_q && ref_issued_q >= ref_span_q;
     seen_round += round_next;
     for (int q = 0; q < NUM_QUEUES; q++) begin
-      if (leave[q] && positive[q]) begin
-        seen_forfeit++;
-        ref_forfeited += ref_deficit[q];
-        ref_deficit[q] = 0;
-      end
-      ref_deficit[q] += ref_gain_q[q];
+      expire[q] = !ref_backlog_q[q] && (GRACE == 0 ||
+                                        ref_idle_steps_q[q] > (GRACE + GRACE_STEP - 1) / GRACE_STEP);
+      charge = ref_ev_issue && ref_ev_queue == q;
+      settled = ref_deficit[q] + ref_gain_q[q] - charge;
       ref_granted += ref_gain_q[q];
-      if (ref_ev_issue && ref_ev_queue == q) begin
-        ref_deficit[q]--;
-        ref_charged[q]++;
+      if (charge) ref_charged[q]++;
+      if (expire[q]) begin
+        if (settled != 0) seen_grace_end++;
+        if (settled > 0) ref_forfeited += settled;
+        if (settled < 0) ref_forgiven -= settled;
+        ref_deficit[q] = 0;
+      end else if (charge && settled < -DEBT_LIMIT) begin
+        seen_forgiven++;
+        ref_forgiven++;
+        ref_deficit[q] = settled + 1;
+      end else if (settled > CREDIT_LIMIT) begin
+        seen_forfeit++;
+        ref_forfeited += settled - CREDIT_LIMIT;
+        ref_deficit[q] = CREDIT_LIMIT;
+      end else begin
+        ref_deficit[q] = settled;
       end
     end
+    weight_sum = 0;
     for (int q = 0; q < NUM_QUEUES; q++) begin
-      // A queue that holds no context gains up to WAIT_CAP less its positive deficit
-      room = WAIT_CAP - (owed_before[q] < 0 ? 0 : (owed_before[q] > WAIT_CAP ? WAIT_CAP : owed_before[q]));
-      ref_gain_q[q] = (round_next && backlog[q]) ?
-          (holder[q] || credit(q) <= room ? credit(q) : room) : 0;
-      ref_holder_q[q] = holder[q];
-      ref_backlog_prev_q[q] = ref_backlog_q[q];
+      if (ref_backlog_q[q]) weight_sum += weights[q];
+      if (ref_backlog_q[q]) begin
+        ref_idle_steps_q[q] = 0;
+      end else if (ref_prescale_q == GRACE_STEP - 1) begin
+        ref_idle_steps_q[q]++;
+      end
+      ref_gain_q[q] = (round_next && backlog[q]) ? credit(q) : 0;
       ref_backlog_q[q] = backlog[q];
       ref_deficit_hist[h][q] = int'(ref_deficit[q]);
     end
+    ref_prescale_q = (ref_prescale_q + 1) % GRACE_STEP;
+    if (ref_ev_issue && ref_issued_q != ISSUED_TOP) ref_issued_q++;
+    ref_issued_q -= ref_spent_q;
+    ref_spent_q = round_next ? ref_span_q : 0;
+    ref_span_q = longint'(QUANTUM) * ref_weight_sum_q;
+    ref_span_live_q = ref_weight_sum_q != 0;
+    ref_weight_sum_q = weight_sum;
     ref_round_q = round_next;
 
     // Counters of the previous cycle's events
@@ -1913,7 +1948,8 @@ module sched_bench
       check(jobs.size() > 20, "too few jobs in the run");
       check(
           seen_chase > 0 && seen_abandon > 0 && (NUM_CTX < 3 || seen_restore > 0) && seen_take > 0
-            && seen_cancel > 0 && seen_round > 0 && seen_forfeit > 0 && seen_from_s > 0
+            && seen_cancel > 0 && seen_round > 0 && seen_forfeit > 0 && seen_forgiven > 0
+            && seen_grace_end > 0 && seen_from_s > 0
             && seen_bulk_reserved > 0 && seen_reserve_set > 0
             && (RATE == 0 || (seen_latency_pick > 0 && seen_hold > 0)),
           "a scheduling case was never reached");
@@ -1938,10 +1974,10 @@ module sched_bench
       passed_o = passed;
       failed_o = failed;
       $display(
-          "sched[%0d ctx %0d queues]: %0d jobs in %0d cycles, %0d chased passes, %0d given up, %0d restores, %0d takes, %0d cancels, %0d rounds, %0d forfeits, %0d latency picks, %0d held, %0d from S",
+          "sched[%0d ctx %0d queues]: %0d jobs in %0d cycles, %0d chased passes, %0d given up, %0d restores, %0d takes, %0d cancels, %0d rounds, %0d forfeits, %0d forgiven, %0d grace ends, %0d latency picks, %0d held, %0d from S",
           NUM_CTX, NUM_QUEUES, jobs.size(), cycle, seen_chase, seen_abandon, seen_restore,
-          seen_take, seen_cancel, seen_round, seen_forfeit, seen_latency_pick, seen_hold,
-          seen_from_s);
+          seen_take, seen_cancel, seen_round, seen_forfeit, seen_forgiven, seen_grace_end,
+          seen_latency_pick, seen_hold, seen_from_s);
       $display(
           "sched[%0d ctx %0d queues]: %0d stalled, %0d soft, %0d bad, %0d failed loads (%0d chased), aborts: %0d queued, %0d admitted, %0d loading, %0d ready, %0d staged, %0d draining, %0d restoring, %0d in flight, %0d done, %0d sending, reserve: %0d bulk admissions to the highest context, %0d cycles set but not in effect",
           NUM_CTX, NUM_QUEUES, seen_stall, seen_soft, seen_bad, seen_fail, seen_fail_chase,

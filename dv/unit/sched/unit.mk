@@ -3,12 +3,13 @@
 # =============================================================================
 
 SCHED_DIR := $(OBJ)/unit/sched
-SCHED_SRC := rtl/qld_pkg.sv rtl/qld_share.sv rtl/qld_sched_bank.sv rtl/qld_sched_stall.sv \
+SCHED_SRC := rtl/qld_pkg.sv rtl/qld_share_credit.sv rtl/qld_share.sv rtl/qld_sched_bank.sv rtl/qld_sched_stall.sv \
              rtl/qld_admit.sv \
              rtl/qld_sched.sv \
              dv/unit/sched/sched_bench.sv \
              dv/unit/sched/tb_sched.sv \
-             dv/formal/qld_share_props.sv dv/formal/qld_sched_props.sv
+             dv/formal/qld_share_credit_props.sv dv/formal/qld_share_props.sv \
+             dv/formal/qld_sched_props.sv
 
 UNIT_TESTS += unit-sched
 
