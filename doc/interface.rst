@@ -445,7 +445,7 @@ follows it waits until it has been stored. No other access waits for it.
    0x003C                           SCHED_STATUS    RO      [0] reserve in effect (section 8.1)
    0x0040                           ABORT           WO      [3:0] queue to abort (section 7.4), reads 0
    0x0044                           ABORT_STATUS    RO      Bit q set while an abort of queue q is in progress
-   0x0048                           SHARE_LIMIT     RW      [15:0] credit limit, [31:16] debt limit (slots, reset 1,280)
+   0x0048                           SHARE_LIMIT     RW      [15:0] credit limit (reset 640), [31:16] debt limit (1,280)
    0x004C                           SHARE_GRACE     RW      [19:0] grace time in cycles (reset 2,048)
    0x0100 + 4q                      QUEUE_CFG       RW      Queue q configuration (Table 11)
    0x0140 + 4q                      QUEUE_LEVEL     RO      [3:0] descriptors waiting in queue q

@@ -74,22 +74,23 @@ names the make target that measured it.
                                                           SCHED_STATUS read path are timed only at the layout build before
                                                           placement (make synth-layout, +410.7 ps at WC). The paths most at
                                                           risk at full size are the owed matrix into the pass pick, the
-                                                          debt product of the bucket and the waiting-cap compare
+                                                          debt product of the bucket and the deficit limit sums of
+                                                          qld_share_credit, which has not been synthesized at any build
    14   make elab runs at the layout and z64 builds in    Yosys takes about nine minutes on qld_cnu alone at Z = 256, so the
         CI                                                default build is checked by make elab-default outside CI
    15   qld_sched is proved only to 24 cycles, and the    k-induction of qld_sched needs invariants over the context table,
         credit totals of qld_share only to 7              bank S and the chase state, and its bounded run takes 10 to 17
-                                                          minutes, so it is left out of make formal-ci. With free credits
-                                                          no engine passed cycle 5 of the carry-save totals, which are
-                                                          proved at fixed weights 1 to 4 and QUANTUM 64. Per-queue credit
-                                                          accounting is proved without bound, and the identity is asserted
-                                                          in every simulation (make formal)
+                                                          minutes, so it is left out of make formal-ci. The carry-save
+                                                          totals are proved at fixed weights 1 to 4, QUANTUM 8 and a free
+                                                          round span. Per-queue credit accounting and the deficit limits
+                                                          are proved without bound, and the identity is asserted in every
+                                                          simulation (make formal)
    16   Context-memory isolation is proved in             Only the reads of qld_out and the pass commands of qld_sched are
         qld_ctxmem under the tag contract of the units    proved to carry the owner's tag. qld_llrmap, qld_seq, qld_cnu and
         that feed it                                      qld_vnu are checked in simulation only (found by reasoning)
-   17   qld_sched.sv and qld_share.sv hold about 690      The team splits a module past about 600 lines. Admission, bank S
-        and 650 lines of logic                            and the stall state are split out. The pass candidates, pick and
-                                                          staging could leave qld_sched next
+   17   qld_sched.sv holds about 690 lines of logic       The team splits a module past about 600 lines. Admission, bank S,
+                                                          the stall state and the credit of qld_share are split out. The
+                                                          pass candidates, pick and staging could leave qld_sched next
    18   The gate-level test covers decoding only, on the  make gls-top runs seven hard and soft jobs of one code in Icarus,
         synthesis netlist of the layout build             with no cell delays. Queue abort, input errors, reset under
                                                           traffic and the default build have no gate-level run, because

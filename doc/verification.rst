@@ -477,9 +477,9 @@ so they vary by a factor of about two.
    qld_out           Z = 16, NUM_CTX = 3, NUM_QUEUES = 4  k-induction, 3      53 s      4 of 4      yes
    qld_ctxmem        Z = 16, MSG_W = 5, MAX_ROWS = 8,     k-induction, 3      10 s      5 of 5      yes
                      context 1
-   qld_share         NUM_CTX = 3, NUM_QUEUES = 4          k-induction, 2      73 s      6 of 6      yes
-   qld_share totals  NUM_CTX = 3, NUM_QUEUES = 4,         bounded, 7          78 s      (as above)  yes
-                     weights 1 to 4, QUANTUM 64
+   qld_share         NUM_CTX = 3, NUM_QUEUES = 4          k-induction, 2      70 s      9 of 9      yes
+   qld_share totals  NUM_CTX = 3, NUM_QUEUES = 4,         bounded, 7          43 s      (as above)  yes
+                     weights 1 to 4, QUANTUM 8
    qld_sched         NUM_CTX = 3, NUM_QUEUES = 4          bounded, 24         600 s     6 of 6      no
    ================  ===================================  ==================  ========  ==========  =======
 
@@ -502,15 +502,16 @@ the assumptions let results and bank moves arrive after a single cycle, but
 not the real pass length. k-induction was not tried, because the context
 table, bank S and the chase state would need many more invariants.
 
-The carry-save granted and forfeited totals of qld_share are checked only to a
-depth of 7 cycles, at fixed weights and the reset quantum. With free credits
-the solvers (yices, boolector, bitwuzla and abc) did not get past the first
-round at cycle 5 in runs of up to ten minutes, with fixed credits not past
-cycle 7 in eight minutes, and k-induction did not finish either. An equality
-between a carry-save tree and the sum of its terms is hard for them. The same
-identity is asserted in every simulation (a_credit_conserved and
-p_credit_conserved), and the credit of each queue is proved without bound
-through p_queue_accounted.
+The carry-save granted, forfeited and forgiven totals of qld_share are checked
+only to a depth of 7 cycles, at fixed weights and the reset quantum, with the
+round span cut to a free value so that rounds come within the depth. Before
+the credit rework no solver (yices, boolector, bitwuzla and abc) got past the
+first round at cycle 5 with free credits in runs of up to ten minutes, and
+k-induction did not finish either. An equality between a carry-save tree and
+the sum of its terms is hard for them. The same identity is asserted in every
+simulation (a_credit_conserved and p_credit_conserved), and the credit of each
+queue is proved without bound through p_queue_accounted.
+
 6. Coverage
 ===========
 

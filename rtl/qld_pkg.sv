@@ -72,7 +72,7 @@ package qld_pkg;
   localparam int unsigned BUCKET_LEVEL_W = TOKEN_W + 2;
 
   localparam logic [QUANTUM_W-1:0] QUANTUM_RESET = 16'd8;
-  localparam logic [SHARE_LIMIT_W-1:0] CREDIT_LIMIT_RESET = 16'd1280;
+  localparam logic [SHARE_LIMIT_W-1:0] CREDIT_LIMIT_RESET = 16'd640;
   localparam logic [SHARE_LIMIT_W-1:0] DEBT_LIMIT_RESET = 16'd1280;
   localparam logic [GRACE_W-1:0] GRACE_RESET = 20'd2048;
 

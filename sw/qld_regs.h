@@ -44,7 +44,7 @@
 #define QLD_SHARE_LIMIT          0x0048u
 #define QLD_SHARE_LIMIT_VALUE(credit, debt) \
   (((uint32_t)(credit) & 0xFFFFu) | (((uint32_t)(debt) & 0xFFFFu) << 16))
-#define QLD_SHARE_LIMIT_RESET    QLD_SHARE_LIMIT_VALUE(1280u, 1280u)
+#define QLD_SHARE_LIMIT_RESET    QLD_SHARE_LIMIT_VALUE(640u, 1280u)
 #define QLD_SHARE_GRACE          0x004Cu
 #define QLD_SHARE_GRACE_RESET    2048u
 

@@ -34,7 +34,7 @@ module intake_bench
   localparam logic [31:0] LLR_RESET = 32'hFFFF_1111;
   localparam logic [19:0] TIMEOUT_RESET = 20'd65536;
   localparam logic [15:0] QUANTUM_VALUE = 16'd8;
-  localparam logic [15:0] CREDIT_LIMIT_VALUE = 16'd1280;
+  localparam logic [15:0] CREDIT_LIMIT_VALUE = 16'd640;
   localparam logic [15:0] DEBT_LIMIT_VALUE = 16'd1280;
   localparam logic [19:0] GRACE_VALUE = 20'd2048;
 
