@@ -383,9 +383,10 @@ heads and the context table and registered, and qld_admit reads the registered
 vector as backlog_o.
 
 Rounds follow the slots issued. A 29-bit count rises with every issued slot.
-The backlogged weight W is summed from the registered backlog and registered,
-and QUANTUM x W is registered after it, so neither the 12-bit sum nor the
-16 x 12 multiplier shares a cycle with anything else. A round is decided one
+The backlogged weight W is summed from the registered backlog as a balanced
+tree of 16 terms and registered, and QUANTUM x W is registered after it, so
+neither the 12-bit sum nor the 16 x 12 multiplier shares a cycle with anything
+else. A round is decided one
 cycle ahead when W was above 0 and the count has reached QUANTUM x W. In the
 next cycle the credit of every backlogged queue lands in its deficit and the
 product leaves the count, so the rest carries over. The decision is blocked in
@@ -398,7 +399,9 @@ QUANTUM reaches the rounds within NUM_QUEUES + 2 cycles.
 The next deficit is chosen from outcomes formed in parallel from the deficit,
 the registered gain and the charge: the plain sum, the sum with the charge
 forgiven, the credit limit with the excess forfeited, and 0 at the end of a
-grace. The two limit tests are four-operand sums of 32 bits. A deficit never
+grace. Each limit test is the sign of one four-operand sum of 32 bits, and
+the amounts forfeited and forgiven are registered before they reach the
+totals. A deficit never
 leaves plus or minus 2^16 - 1 and a gain is below 2^24, so no sum wraps
 (a_deficit_range). at_limit_o is registered from the deficit, one cycle
 behind it. A deficit settled at the end of a grace takes the charge of that

@@ -477,8 +477,8 @@ so they vary by a factor of about two.
    qld_out           Z = 16, NUM_CTX = 3, NUM_QUEUES = 4  k-induction, 3      53 s      4 of 4      yes
    qld_ctxmem        Z = 16, MSG_W = 5, MAX_ROWS = 8,     k-induction, 3      10 s      5 of 5      yes
                      context 1
-   qld_share         NUM_CTX = 3, NUM_QUEUES = 4          k-induction, 2      70 s      9 of 9      yes
-   qld_share totals  NUM_CTX = 3, NUM_QUEUES = 4,         bounded, 7          43 s      (as above)  yes
+   qld_share         NUM_CTX = 3, NUM_QUEUES = 4          k-induction, 2      83 s      9 of 9      yes
+   qld_share totals  NUM_CTX = 3, NUM_QUEUES = 4,         bounded, 7          37 s      (as above)  yes
                      weights 1 to 4, QUANTUM 8
    qld_sched         NUM_CTX = 3, NUM_QUEUES = 4          bounded, 24         600 s     6 of 6      no
    ================  ===================================  ==================  ========  ==========  =======

@@ -58,19 +58,36 @@ module qld_share_credit
   // Backlogged weight
   // ---------------------------------------------------------------------------
   // W and QUANTUM x W are registered one after the other, so a round follows
-  // a change of the backlog two cycles late
-  logic [WSUM_W-1:0] weight_sum;
-  logic [WSUM_W-1:0] weight_sum_q;
-  logic [SPAN_W-1:0] span_q;
-  logic              span_live_q;
+  // a change of the backlog two cycles late. W is summed as a balanced tree of
+  // 16 terms, because a chain of adders does not fit in the cycle.
+  localparam int unsigned TREE_TERMS = 16;
+
+  logic [TREE_TERMS-1:0][WSUM_W-1:0] weight_term;
+  logic [           7:0][WSUM_W-1:0] weight_pair;
+  logic [           3:0][WSUM_W-1:0] weight_quad;
+  logic [           1:0][WSUM_W-1:0] weight_half;
+  logic [    WSUM_W-1:0]             weight_sum;
+  logic [    WSUM_W-1:0]             weight_sum_q;
+  logic [    SPAN_W-1:0]             span_q;
+  logic                              span_live_q;
 
   always_comb begin
-    weight_sum = '0;
+    weight_term = '0;
     for (int q = 0; q < NUM_QUEUES; q++) begin
       if (backlog_i[q]) begin
-        weight_sum = weight_sum + WSUM_W'(queue_cfg_i[q].weight);
+        weight_term[q] = WSUM_W'(queue_cfg_i[q].weight);
       end
     end
+    for (int k = 0; k < 8; k++) begin
+      weight_pair[k] = weight_term[2*k] + weight_term[2*k+1];
+    end
+    for (int k = 0; k < 4; k++) begin
+      weight_quad[k] = weight_pair[2*k] + weight_pair[2*k+1];
+    end
+    for (int k = 0; k < 2; k++) begin
+      weight_half[k] = weight_quad[2*k] + weight_quad[2*k+1];
+    end
+    weight_sum = weight_half[0] + weight_half[1];
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -182,7 +199,9 @@ module qld_share_credit
   assign debt_limit   = DEFICIT_W'(sched_cfg_i.debt_limit);
 
   // A deficit stays within plus or minus 2^16 - 1 and a gain below 2^24, so
-  // none of these sums wraps
+  // none of these sums wraps, and each test is the sign of one sum. A deficit
+  // above the credit limit has charged - CREDIT_LIMIT - 1 (beyond) at 0 or
+  // more. A forgiven charge leaves a sum below 0, so it is never over too.
   for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_deficit
     logic [DEFICIT_W-1:0] gain;
     logic [DEFICIT_W-1:0] charge;
@@ -191,6 +210,7 @@ module qld_share_credit
     logic [DEFICIT_W-1:0] repaid;
     logic [DEFICIT_W-1:0] above_debt;
     logic [DEFICIT_W-1:0] excess;
+    logic [DEFICIT_W-1:0] beyond;
 
     assign gain               = DEFICIT_W'(gain_q[q]);
     assign charge             = DEFICIT_W'(charge_i[q]);
@@ -199,12 +219,13 @@ module qld_share_credit
     assign repaid             = charge - deficit_q[q] - gain;
     assign above_debt         = deficit_q[q] + gain - charge + debt_limit;
     assign excess             = deficit_q[q] + gain - charge - credit_limit;
+    assign beyond             = deficit_q[q] + gain - charge + ~credit_limit;
 
     assign positive[q]        = $signed(deficit_q[q]) > 0;
     assign settle_positive[q] = $signed(charged) > 0;
     assign settle_negative[q] = $signed(charged) < 0;
-    assign forgive[q]         = charge_i[q] && $signed(above_debt) < 0;
-    assign over[q]            = !forgive[q] && $signed(excess) > 0;
+    assign forgive[q]         = charge_i[q] && above_debt[DEFICIT_W-1];
+    assign over[q]            = !beyond[DEFICIT_W-1];
 
     always_comb begin
       deficit_d[q]       = charged;
