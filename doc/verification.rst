@@ -373,13 +373,17 @@ Table 7 lists the properties of each unit.
                every write (the merge write-back included) carries the tag of the job that owns
                it, and read data leaves the context only for its own read of the cycle before
    qld_share   The deficit of every queue equals the credit granted to it less the slots
-               charged to it and the credit it forfeited. Every issued slot is charged once.
-               The token bucket stays at or below its depth and above the largest debt, a debit
-               of a job without kept priority stops at zero, and a debit of a job that keeps it
-               stops at minus its capped passes, (iter_cap + 1) x slots. In a bounded run of
-               its own, the carry-save granted and forfeited totals equal the sums of the
-               credits and forfeits, and granted equals charged plus forfeited plus the
-               deficits, live and in every snapshot
+               charged to it and the credit it forfeited, plus the debt forgiven to it, and
+               a queue is never forfeited and forgiven in one cycle. Every deficit stays within
+               plus or minus 2^16 - 1, at or below the credit limit once that limit has held
+               for a cycle, and at or above minus the debt limit while that limit has never
+               fallen. Every issued slot is charged once. The token bucket stays at or below
+               its depth and above the largest debt, a debit of a job without kept priority
+               stops at zero, and a debit of a job that keeps it stops at minus its capped
+               passes, (iter_cap + 1) x slots. In a bounded run of its own, the carry-save
+               granted, forfeited and forgiven totals equal the sums of their terms, and
+               granted equals charged plus forfeited less forgiven plus the deficits, live and
+               in every snapshot
    qld_sched   A job is admitted only to a FREE context. A pass starts only for a live context
                that is not DONE, and never while a pass of that context is in flight. Bank S
                holds the check state of one job: a held copy is alone in S, a drain and a
@@ -416,8 +420,9 @@ builds.
 
 The proofs cut logic that no property depends on, which only widens what is
 proved. The RAMs of qld_ctxmem return a free value in every cycle
-(dv/formal/qld_ram_sp_free.sv). qld_share has the outputs of its multipliers,
-admission keys and pick order cut to free values, and the qld_sched proof cuts
+(dv/formal/qld_ram_sp_free.sv). qld_share has the outputs of its multipliers (the
+round span of qld_share_credit included), admission keys and pick order cut to
+free values, and the qld_sched proof cuts
 the whole of qld_share, so every pick order and bucket level is covered.
 
 5.2 Runs
@@ -472,9 +477,9 @@ so they vary by a factor of about two.
    qld_out           Z = 16, NUM_CTX = 3, NUM_QUEUES = 4  k-induction, 3      53 s      4 of 4      yes
    qld_ctxmem        Z = 16, MSG_W = 5, MAX_ROWS = 8,     k-induction, 3      10 s      5 of 5      yes
                      context 1
-   qld_share         NUM_CTX = 3, NUM_QUEUES = 4          k-induction, 2      73 s      6 of 6      yes
-   qld_share totals  NUM_CTX = 3, NUM_QUEUES = 4,         bounded, 7          78 s      (as above)  yes
-                     weights 1 to 4, QUANTUM 64
+   qld_share         NUM_CTX = 3, NUM_QUEUES = 4          k-induction, 2      83 s      9 of 9      yes
+   qld_share totals  NUM_CTX = 3, NUM_QUEUES = 4,         bounded, 7          37 s      (as above)  yes
+                     weights 1 to 4, QUANTUM 8
    qld_sched         NUM_CTX = 3, NUM_QUEUES = 4          bounded, 24         600 s     6 of 6      no
    ================  ===================================  ==================  ========  ==========  =======
 
@@ -497,15 +502,16 @@ the assumptions let results and bank moves arrive after a single cycle, but
 not the real pass length. k-induction was not tried, because the context
 table, bank S and the chase state would need many more invariants.
 
-The carry-save granted and forfeited totals of qld_share are checked only to a
-depth of 7 cycles, at fixed weights and the reset quantum. With free credits
-the solvers (yices, boolector, bitwuzla and abc) did not get past the first
-round at cycle 5 in runs of up to ten minutes, with fixed credits not past
-cycle 7 in eight minutes, and k-induction did not finish either. An equality
-between a carry-save tree and the sum of its terms is hard for them. The same
-identity is asserted in every simulation (a_credit_conserved and
-p_credit_conserved), and the credit of each queue is proved without bound
-through p_queue_accounted.
+The carry-save granted, forfeited and forgiven totals of qld_share are checked
+only to a depth of 7 cycles, at fixed weights and the reset quantum, with the
+round span cut to a free value so that rounds come within the depth. Before
+the credit rework no solver (yices, boolector, bitwuzla and abc) got past the
+first round at cycle 5 with free credits in runs of up to ten minutes, and
+k-induction did not finish either. An equality between a carry-save tree and
+the sum of its terms is hard for them. The same identity is asserted in every
+simulation (a_credit_conserved and p_credit_conserved), and the credit of each
+queue is proved without bound through p_queue_accounted.
+
 6. Coverage
 ===========
 
