@@ -38,6 +38,10 @@ module qld_admit
     input ctx_info_t [NUM_CTX-1:0] ctx_info_i,
     /* verilator lint_on UNUSEDSIGNAL */
 
+    // Backlog and waiting queues at the credit limit
+    input logic [NUM_QUEUES-1:0] backlog_i,
+    input logic [NUM_QUEUES-1:0] at_limit_i,
+
     // Admission order: [i][j] set when queue i goes ahead of queue j
     input  logic [NUM_QUEUES-1:0][NUM_QUEUES-1:0] queue_ahead_i,
     output logic [   QUEUE_W-1:0]                 adm_last_o,
@@ -58,6 +62,15 @@ module qld_admit
   // Constants and helpers
   // ---------------------------------------------------------------------------
   localparam int unsigned RESERVED = NUM_CTX - 1;
+
+  // A bulk queue is eligible for entitlement when its weight share of the B
+  // bulk contexts is at least F4 quarters of a context, 4 x B x w >= F4 x Wb
+  localparam int unsigned F4 = 2;
+  localparam int unsigned WSUM_W = WEIGHT_W + 4;
+  localparam int unsigned SHARE_W = WSUM_W + 4;
+  localparam int unsigned RANK_W = $clog2(NUM_QUEUES + 1);
+  localparam logic [SHARE_W-1:0] SHARE_RESERVED = SHARE_W'(4 * (NUM_CTX - 1));
+  localparam logic [SHARE_W-1:0] SHARE_OPEN = SHARE_W'(4 * NUM_CTX);
 
   typedef struct packed {
     logic             found;
@@ -110,8 +123,152 @@ module qld_admit
 
   logic [NUM_CTX-1:0] is_free;
 
+  // Admission in flight
+  logic               adm_pend_q;
+  logic [        1:0] adm_hold_q;
+  logic               adm_latency_q;
+  logic [QUEUE_W-1:0] adm_queue_q;
+  logic [  CTX_W-1:0] adm_ctx_q;
+
   for (genvar c = 0; c < NUM_CTX; c++) begin : g_free
     assign is_free[c] = (ctx_info_i[c].state == CTX_FREE);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Entitlement
+  // ---------------------------------------------------------------------------
+  // Three registered stages: the summed bulk weight Wb with the weight
+  // ranking, eligibility, then the first B - 1 eligible queues by rank. A
+  // change of backlog reaches the pick five cycles later.
+  logic [NUM_QUEUES-1:0]                 bulk_backlog_q;
+  logic [    WSUM_W-1:0]                 weight_sum;
+  logic [    WSUM_W-1:0]                 weight_sum_q;
+  logic [NUM_QUEUES-1:0][   SHARE_W-1:0] weight_share_q;
+  logic [NUM_QUEUES-1:0][NUM_QUEUES-1:0] heavier_q;
+  logic [     CTX_W-1:0]                 quota_q;
+  logic [NUM_QUEUES-1:0]                 eligible_q;
+  logic [     CTX_W-1:0]                 quota_eligible_q;
+  logic [NUM_QUEUES-1:0]                 entitled_q;
+
+  always_comb begin
+    weight_sum = '0;
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      if (backlog_i[q] && !queue_cfg_i[q].latency) begin
+        weight_sum = weight_sum + WSUM_W'(queue_cfg_i[q].weight);
+      end
+    end
+  end
+
+  // Heaviest first, and the lower index first among equal weights
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bulk_backlog_q <= '0;
+      weight_sum_q   <= '0;
+      weight_share_q <= '0;
+      heavier_q      <= '0;
+      quota_q        <= '0;
+    end else begin
+      weight_sum_q <= weight_sum;
+      quota_q      <= reserve_i ? CTX_W'(NUM_CTX - 2) : CTX_W'(NUM_CTX - 1);
+      for (int i = 0; i < NUM_QUEUES; i++) begin
+        bulk_backlog_q[i] <= backlog_i[i] && !queue_cfg_i[i].latency;
+        if (reserve_i) begin
+          weight_share_q[i] <= SHARE_RESERVED * SHARE_W'(queue_cfg_i[i].weight);
+        end else begin
+          weight_share_q[i] <= SHARE_OPEN * SHARE_W'(queue_cfg_i[i].weight);
+        end
+        for (int j = 0; j < NUM_QUEUES; j++) begin
+          heavier_q[i][j] <= (queue_cfg_i[i].weight > queue_cfg_i[j].weight)
+                             || (queue_cfg_i[i].weight == queue_cfg_i[j].weight && i < j);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      eligible_q       <= '0;
+      quota_eligible_q <= '0;
+    end else begin
+      quota_eligible_q <= quota_q;
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        eligible_q[q] <= bulk_backlog_q[q]
+                         && (weight_share_q[q] >= SHARE_W'(F4) * SHARE_W'(weight_sum_q));
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      entitled_q <= '0;
+    end else begin
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        logic [RANK_W-1:0] rank;
+        rank = '0;
+        for (int j = 0; j < NUM_QUEUES; j++) begin
+          rank = rank + RANK_W'(eligible_q[j] && heavier_q[j][q]);
+        end
+        entitled_q[q] <= eligible_q[q] && (rank < RANK_W'(quota_eligible_q));
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Displaced queues
+  // ---------------------------------------------------------------------------
+  // A queue has ended from a job end until its next admission that loads a
+  // job. At such a bulk admission, every other bulk queue that has ended and
+  // waits with no context is displaced, until it is admitted or leaves the
+  // backlog. Record-only admissions neither clear nor mark the flags.
+  logic [   NUM_CTX-1:0] ctx_holds;
+  logic [   NUM_CTX-1:0] ctx_holds_q;
+  logic [NUM_QUEUES-1:0] holds;
+  logic [NUM_QUEUES-1:0] job_ended;
+  logic [NUM_QUEUES-1:0] waiting;
+  logic [NUM_QUEUES-1:0] backlogged;
+  logic [NUM_QUEUES-1:0] admitted;
+  logic                  bulk_admitted;
+  logic [NUM_QUEUES-1:0] ended_q;
+  logic [NUM_QUEUES-1:0] displaced_q;
+
+  for (genvar c = 0; c < NUM_CTX; c++) begin : g_holds
+    assign ctx_holds[c] = (ctx_info_i[c].state == CTX_LOADING)
+                          || (ctx_info_i[c].state == CTX_READY)
+                          || (ctx_info_i[c].state == CTX_DECODING);
+  end
+
+  always_comb begin
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      holds[q]     = 1'b0;
+      job_ended[q] = 1'b0;
+      for (int c = 0; c < NUM_CTX; c++) begin
+        if (ctx_info_i[c].queue == QUEUE_W'(q)) begin
+          holds[q]     = holds[q] || ctx_holds[c];
+          job_ended[q] = job_ended[q] || (ctx_holds_q[c] && !ctx_holds[c]);
+        end
+      end
+      waiting[q]    = head_valid_i[q] && queue_cfg_i[q].enable;
+      backlogged[q] = waiting[q] || holds[q];
+      admitted[q]   = admit_valid_o && (adm_queue_q == QUEUE_W'(q));
+    end
+  end
+
+  assign bulk_admitted = admit_valid_o && !adm_latency_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ctx_holds_q <= '0;
+      ended_q     <= '0;
+      displaced_q <= '0;
+    end else begin
+      ctx_holds_q <= ctx_holds;
+      ended_q     <= job_ended | (ended_q & ~admitted);
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        displaced_q[q] <= (displaced_q[q] && backlogged[q] && !admitted[q])
+                          || (bulk_admitted && !admitted[q] && !queue_cfg_i[q].latency
+                              && ended_q[q] && waiting[q] && !holds[q]);
+      end
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -137,14 +294,13 @@ module qld_admit
 
   logic        [NUM_QUEUES-1:0] ready_latency_q;
   logic        [NUM_QUEUES-1:0] ready_bulk_q;
+  logic        [NUM_QUEUES-1:0] entitled_wait;
+  logic        [NUM_QUEUES-1:0] displaced_wait;
+  logic        [NUM_QUEUES-1:0] bulk_tier;
+  logic        [NUM_QUEUES-1:0] bulk_tier_q;
   logic                         any_latency_q;
   logic        [     CTX_W-1:0] latency_ctx_q;
   logic        [     CTX_W-1:0] bulk_ctx_q;
-  logic                         adm_pend_q;
-  logic        [           1:0] adm_hold_q;
-  logic                         adm_latency_q;
-  logic        [   QUEUE_W-1:0] adm_queue_q;
-  logic        [     CTX_W-1:0] adm_ctx_q;
 
   for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_queue_ok
     assign queue_ok[q] = head_valid_i[q] && ((head_reason_i[q] != REASON_NONE)
@@ -163,29 +319,38 @@ module qld_admit
   // While bulk work waits, latency jobs are held to the reserved context so
   // that a stream of them cannot take every shared context
   assign reserved_open = reserve_i && is_free[RESERVED];
-  assign bulk_waiting  = |(queue_ok & ~queue_latency);
-  assign latency_room  = reserved_open || (!bulk_waiting && (|shared_free));
+  assign bulk_waiting = |(queue_ok & ~queue_latency);
+  assign latency_room = reserved_open || (!bulk_waiting && (|shared_free));
   assign latency_ready = queue_ok & queue_latency & {NUM_QUEUES{latency_room}};
-  assign shared_pick   = first_free(shared_free);
+  assign shared_pick = first_free(shared_free);
+
+  // Bulk tiers: entitled queues with no context, then displaced queues and
+  // waiting queues at the credit limit, then every bulk head by key
+  assign entitled_wait = queue_ok & ~queue_latency & entitled_q & ~holds;
+  assign displaced_wait = queue_ok & ~queue_latency & (displaced_q | (at_limit_i & ~holds));
+  assign bulk_tier      = (entitled_wait != '0) ? entitled_wait
+                        : (displaced_wait != '0) ? displaced_wait : '1;
 
   // Latency jobs take the reserved context first, so shared ones stay for bulk
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ready_latency_q <= '0;
       ready_bulk_q    <= '0;
+      bulk_tier_q     <= '0;
       any_latency_q   <= 1'b0;
       latency_ctx_q   <= '0;
       bulk_ctx_q      <= '0;
     end else begin
       ready_latency_q <= latency_ready;
       ready_bulk_q    <= queue_ok & ~queue_latency & {NUM_QUEUES{|shared_free}};
+      bulk_tier_q     <= bulk_tier;
       any_latency_q   <= |latency_ready;
       latency_ctx_q   <= reserved_open ? CTX_W'(RESERVED) : shared_pick.index;
       bulk_ctx_q      <= shared_pick.index;
     end
   end
 
-  assign admit_cand = any_latency_q ? ready_latency_q : ready_bulk_q;
+  assign admit_cand = any_latency_q ? ready_latency_q : (ready_bulk_q & bulk_tier_q);
   assign admit_win = queue_wins(admit_cand);
   assign queue_pick = queue_encode(admit_win);
   // The pick registers lag a reserve write by a cycle, so a bulk pick of the

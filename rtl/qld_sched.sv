@@ -206,6 +206,8 @@ module qld_sched
   logic   [     CTX_W-1:0]                 pass_last_q;
   logic   [   QUEUE_W-1:0]                 adm_last;
   admit_t                                  admission;
+  logic   [NUM_QUEUES-1:0]                 share_backlog;
+  logic   [NUM_QUEUES-1:0]                 share_at_limit;
 
   for (genvar c = 0; c < NUM_CTX; c++) begin : g_occupied
     assign first_slot[c] = slot_i.valid && slot_i.pass_first && (slot_i.pass == '0)
@@ -240,7 +242,9 @@ module qld_sched
       .perf_clear_i   (perf_clear_i),
       .perf_o         (perf_o),
       .charged_o      (charged_o),
-      .deficit_o      (deficit_o)
+      .deficit_o      (deficit_o),
+      .backlog_o      (share_backlog),
+      .at_limit_o     (share_at_limit)
   );
 
   // The winner is the candidate that no other candidate is ahead of
@@ -290,6 +294,8 @@ module qld_sched
       .reserve_i       (sched_cfg_i.reserve),
       .reserve_effect_o(reserve_effect_o),
       .ctx_info_i      (ctx_q),
+      .backlog_i       (share_backlog),
+      .at_limit_i      (share_at_limit),
       .queue_ahead_i   (queue_ahead),
       .adm_last_o      (adm_last),
       .admission_o     (admission),
@@ -354,14 +360,28 @@ module qld_sched
 
   // A bulk context whose queue is owed more than a pass beyond the queue of
   // every other candidate holds the pipeline the same way (a held pass),
-  // unless its running pass is its last
+  // unless its running pass is its last. Only a code of S >= 9 x (14 + H)
+  // slots holds, so back-to-back held passes still issue above 90%.
+  logic [CODE_SLOTS-1:0] hold_code_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_code_q <= '0;
+    end else begin
+      for (int k = 0; k < CODE_SLOTS; k++) begin
+        hold_code_q[k] <= code_cfg_i[k].slots
+                          >= NSLOT_W'(9) * (NSLOT_W'(14) + NSLOT_W'(code_cfg_i[k].hold));
+      end
+    end
+  end
+
   for (genvar c = 0; c < NUM_CTX; c++) begin : g_held
     logic [NUM_CTX-1:0] rivals;
 
     assign rivals = cand_all & ~(NUM_CTX'(1) << c);
     assign held_bulk[c] = is_decoding[c] && inflight_q[c] && !discard_q[c] && !at_cap_q[c]
-                          && !abort_q[c] && (rivals != '0) && ((rivals & ~owed[c]) == '0)
-                          && ((rivals & urgent) == '0);
+                          && !abort_q[c] && hold_code_q[ctx_q[c].code] && (rivals != '0)
+                          && ((rivals & ~owed[c]) == '0) && ((rivals & urgent) == '0);
   end
 
   assign held = held_latency | held_bulk;
@@ -803,7 +823,7 @@ module qld_sched
   // ---------------------------------------------------------------------------
   // Unused fields
   // ---------------------------------------------------------------------------
-  // Code-slot fields other than enable, cols and slots belong to other units.
+  // Code-slot fields other than enable, cols, slots and hold belong to other units.
   // A free context is checked against the context field of the restore tag only.
   logic unused_fields;
   assign unused_fields = ^{code_cfg_i, rest_tag_q.gen};

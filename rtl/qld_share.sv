@@ -47,7 +47,11 @@ module qld_share
     input  logic                                  perf_clear_i,
     output perf_t                                 perf_o,
     output logic  [NUM_QUEUES-1:0][   PERF_W-1:0] charged_o,
-    output logic  [NUM_QUEUES-1:0][DEFICIT_W-1:0] deficit_o
+    output logic  [NUM_QUEUES-1:0][DEFICIT_W-1:0] deficit_o,
+
+    // Backlog and waiting queues at the credit limit, for admission
+    output logic [NUM_QUEUES-1:0] backlog_o,
+    output logic [NUM_QUEUES-1:0] at_limit_o
 );
 
   // ---------------------------------------------------------------------------
@@ -366,6 +370,12 @@ module qld_share
     end else begin
       deficit_q <= deficit_d;
     end
+  end
+
+  assign backlog_o = backlog_q;
+
+  for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_at_limit
+    assign at_limit_o[q] = $signed(deficit_q[q]) >= $signed(WAIT_CAP);
   end
 
   // Keys for the picks, saturated to KEY_W
