@@ -769,14 +769,39 @@ no bulk queue has a descriptor waiting, so latency work can never hold every
 context while bulk work waits. With the reserve cleared every context is
 shared in this way.
 
-Within a class, a queue that holds no context goes ahead of every queue that
-holds one. A queue holds a context while a job of the queue is loading, ready
-or decoding there, so a queue whose job has ended, or whose packet is still
-being sent, holds none. Within each group heads are admitted in order of the
-admission key of Table 17, largest first, and equal keys go in round-robin
-order after the last admission. The key is the deficit of the queue less
-1,024 slots for the job to be admitted and for every context the queue
-holds, per unit of weight.
+A bulk head is admitted to a free shared context from the first of three
+tiers that holds a waiting head. In the rules below B is the number of bulk
+contexts (NUM_CTX - 1 while the reserve bit is set, NUM_CTX while it is
+clear), Wb is the summed weight of the backlogged bulk queues (section 8.2),
+and a queue holds a context while a job of the queue is loading, ready or
+decoding there. A queue whose job has ended, or whose packet is still being
+sent, therefore holds none.
+
+1. Entitled. A backlogged bulk queue is eligible when 4 x B x W >= 2 x Wb,
+   where W is its weight, so its weight share of the bulk contexts is at
+   least half a context. The eligible queues are ranked by weight, heaviest
+   first and the lower queue index first among equal weights, and the first
+   B - 1 of them are entitled. No queue is entitled when B is 1. The tier
+   holds the entitled queues that have a head waiting and hold no context.
+2. Displaced. A queue has ended from the time a job of the queue leaves its
+   context, at its decision or at any other end, to the next admission of
+   the queue that loads a job. At every bulk admission that loads a job,
+   every other bulk queue that has ended, has a head waiting and holds no
+   context becomes displaced. It stays displaced until it is admitted with a
+   job that loads or is no longer backlogged. A queue that has a head
+   waiting, holds no context and whose deficit has reached the upper credit
+   limit of section 8.2 counts as displaced as well. The tier holds the
+   displaced queues that have a head waiting.
+3. Key. Every other bulk queue with a head waiting.
+
+Within a tier, a queue that holds no context goes ahead of every queue that
+holds one. Heads are then admitted in order of the admission key of Table 17,
+largest first, and equal keys go in round-robin order after the last
+admission. The key is the deficit of the queue less 1,024 slots for the job
+to be admitted and for every context the queue holds, per unit of weight.
+Record-only admissions (heads that complete as ABORTED without a load) are
+chosen in the same way, but they neither end nor displace a queue and do not
+clear either flag.
 
 .. table:: Table 17. Admission key of a queue
 
@@ -791,18 +816,22 @@ holds, per unit of weight.
            range -32,768 to 32,767
    ======  ==================================================================
 
-As a result, every backlogged queue holds a context where the bulk contexts
-suffice. Where they do not, a queue whose job has ended keeps its context for
-its next job only while its key is above the key of every queue that waits
-without a context, and otherwise the waiting queue with the largest key takes
-it. A waiting queue gains credit up to 1,024 slots (section 8.2), where its key
-is 0 and above that of every queue owed less than 1,024 slots, so it is
-admitted at one of the next context releases and no queue waits without bound.
-A heavier queue owed the same deficit has the larger key, so the heaviest
-queues tend to keep their contexts and the lightest take turns.
+As a result, an entitled queue whose job has ended takes the next free
+context, normally the one its job freed, and at least one bulk context
+always rotates among the other queues. A queue whose context went to another
+queue while it still had work goes first at the next free context, so each
+absence lasts about one turnover of the rotating contexts. A waiting queue
+gains credit until its deficit reaches the upper credit limit and is then
+admitted as displaced, so no queue waits without bound.
 
-The D term of each queue is refreshed once every NUM_QUEUES cycles, so an
-admission can see a deficit up to NUM_QUEUES + 5 cycles old. N is two or
+The pick works on registers, so it sees its inputs a few cycles late. Heads,
+contexts, the displaced flags and the credit-limit condition are one cycle
+old.
+Eligibility and entitlement are formed in three registered stages from the
+backlog that qld_share registers, so a change of backlog reaches the tiers
+five cycles later and a change of weight or of the reserve bit four cycles
+later. The D term of each queue is refreshed once every NUM_QUEUES cycles, so
+an admission can see a deficit up to NUM_QUEUES + 5 cycles old. N is two or
 three cycles old, and the admission after another waits until the first one
 shows in N.
 
@@ -855,10 +884,11 @@ up to four cycles old.
    ===================  ===========================================================
    Latency, priority    Always, except for a chased pass from the cycle in which
                         it is given up (section 8.3)
-   Any other            Its queue's deficit exceeds that of the queue of every
-                        other context that can start by more than S, at least one
-                        such context exists and none has priority, the pass in
-                        flight is below iter_cap, and no abort of its queue waits
+   Any other            Its code has S >= 9 x (14 + H), its queue's deficit
+                        exceeds that of the queue of every other context that can
+                        start by more than S, at least one such context exists and
+                        none has priority, the pass in flight is below iter_cap,
+                        and no abort of its queue waits
    ===================  ===========================================================
 
 PERF_HELD counts the held passes that start after at least one cycle in which
@@ -866,6 +896,9 @@ the pipeline was free and another context could have started. A held pass of
 the default code costs 14 idle cycles, so back-to-back held passes issue 144 of
 every 158 cycles (91.1%), and a queue that holds one context can take more than
 every other pass and make up the passes it lost while its next job loaded.
+Back-to-back held passes issue S / (S + 14 + H), which is 90% or more exactly
+when S >= 9 x (14 + H), so a bulk context of a shorter code never holds (for
+example a code of 120 slots with H = 0, or 150 slots with H = 4).
 
 The token bucket level is a signed number of slots with eight fraction bits.
 Every cycle it gains BUCKET_RATE / 256 slots up to BUCKET_DEPTH, and every
