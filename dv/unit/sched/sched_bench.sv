@@ -20,14 +20,20 @@ module sched_bench
     parameter int              SOFT_PCT     = 0,
     parameter int              BAD_PPM      = 0,
     parameter int              FAIL_PPM     = 0,
-    parameter int              ABORT_PPM    = 0
+    parameter int              ABORT_PPM    = 0,
+    parameter int              SLOTS0       = 0,
+    parameter int              SLOTS1       = 0,
+    parameter int              HOLD0        = 0,
+    parameter int              HOLD1        = 0,
+    parameter bit              EVERY_CASE   = 1'b1
 ) (
     input  logic clk_i,
     input  logic rst_ni,
     output logic done_o,
     output int   passed_o,
     output int   failed_o,
-    output int   abort_seen_o[10]
+    output int   abort_seen_o[10],
+    output int   tier_seen_o [ 4]
 );
 
   // Bench integers are wider than the fields they fill, and only some fields
@@ -52,6 +58,12 @@ module sched_bench
   localparam int WAIT_CAP = 1024;
   localparam int TIER = 1 << 20;
   localparam int RESERVE_PPM = 1000;
+
+  // Admission tiers: eligibility 4 x B x weight >= F4 x Wb, the credit limit
+  // of a waiting queue, and the code size below which a bulk pass never holds
+  localparam int F4 = 2;
+  localparam int CREDIT_LIMIT = 1024;
+  localparam int NO_TIER = 4;
 
   // The credit table of qld_share refreshes one queue a cycle from its reset
   // values, and rounds repeat while no queue holds a context, so descriptors
@@ -410,6 +422,18 @@ module sched_bench
   int         pop_queue;
   bit         void_pending         [   NUM_CTX];
 
+  // Tier reference: flags as the rules define them, histories for the pick
+  bit         ref_ended            [NUM_QUEUES];
+  bit         ref_displaced        [NUM_QUEUES];
+  bit         ref_holding          [   NUM_CTX];
+  int         load_admit_queue;
+  bit         hist_entitled        [   HISTORY] [NUM_QUEUES];
+  bit         hist_displaced       [   HISTORY] [NUM_QUEUES];
+  bit         hist_idle            [   HISTORY];
+  bit         hist_hold_code       [   HISTORY];
+  int         seen_tier            [         4];
+  int         seen_bulk_hold;
+
   function automatic int version(int job, int pass);
     return job * 256 + pass;
   endfunction
@@ -581,6 +605,119 @@ module sched_bench
   endfunction
 
   // ---------------------------------------------------------------------------
+  // Admission tiers
+  // ---------------------------------------------------------------------------
+  // Best and worst tier of a bulk queue over the register ages the pick of
+  // the admission seen now may use: heads, contexts and displaced flags two
+  // cycles back, the credit limit three or four, entitlement two to nine
+  function automatic void tier_range(int q, output int best, output int worst);
+    int old2;
+    int t;
+    bit holds;
+    bit limit;
+    old2  = (cycle + HISTORY - 2) % HISTORY;
+    holds = hist_held_count[old2][q] != 0;
+    best  = NO_TIER;
+    worst = 0;
+    for (int age_e = 2; age_e <= 9; age_e++) begin
+      for (int age_l = 3; age_l <= 4; age_l++) begin
+        limit = ref_deficit_hist[(cycle+HISTORY-age_l)%HISTORY][q] >= CREDIT_LIMIT;
+        if (hist_entitled[(cycle+HISTORY-age_e)%HISTORY][q] && !holds) t = 1;
+        else if (hist_displaced[old2][q] || (limit && !holds)) t = 2;
+        else t = 3;
+        best  = (t < best) ? t : best;
+        worst = (t > worst) ? t : worst;
+      end
+    end
+  endfunction
+
+  // Entitlement, ended and displaced flags as the rules state them. Heads are
+  // those driven for this cycle, and the admission is the one seen now.
+  task automatic track_tiers(int h);
+    int bulk_ctx;
+    int sum;
+    int taken;
+    bit holds          [NUM_QUEUES];
+    bit ended_now      [NUM_QUEUES];
+    bit backlogged     [NUM_QUEUES];
+    bit eligible       [NUM_QUEUES];
+    bit holding;
+    bit admitted;
+    bit bulk_admission;
+
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      holds[q]     = 1'b0;
+      ended_now[q] = 1'b0;
+    end
+    for (int c = 0; c < NUM_CTX; c++) begin
+      holding = ctx_info[c].state == CTX_LOADING || ctx_info[c].state == CTX_READY
+          || ctx_info[c].state == CTX_DECODING;
+      if (holding) holds[int'(ctx_info[c].queue)] = 1'b1;
+      if (ref_holding[c] && !holding) ended_now[int'(ctx_info[c].queue)] = 1'b1;
+      ref_holding[c] = holding;
+    end
+    for (int q = 0; q < NUM_QUEUES; q++) backlogged[q] = head_valid[q] || holds[q];
+
+    // Eligible when 4 x B x weight >= F4 x Wb, entitled the first B - 1 of
+    // those, heaviest first and the lower index first
+    bulk_ctx = sched_cfg.reserve ? NUM_CTX - 1 : NUM_CTX;
+    sum = 0;
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      if (backlogged[q] && !is_latency(q)) sum += weights[q];
+    end
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      eligible[q] = backlogged[q] && !is_latency(q) && 4 * bulk_ctx * weights[q] >= F4 * sum;
+      hist_entitled[h][q] = 1'b0;
+    end
+    taken = 0;
+    for (int w = 255; w >= 1; w--) begin
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        if (eligible[q] && weights[q] == w && taken < bulk_ctx - 1) begin
+          hist_entitled[h][q] = 1'b1;
+          taken++;
+        end
+      end
+    end
+
+    // Flags held in this cycle, then their change at its end
+    bulk_admission = load_admit_queue >= 0 && !is_latency(load_admit_queue);
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      hist_displaced[h][q] = ref_displaced[q];
+      admitted = (load_admit_queue == q);
+      ref_displaced[q] = (ref_displaced[q] && backlogged[q] && !admitted)
+          || (bulk_admission && !admitted && !is_latency(q) && ref_ended[q] && head_valid[q] &&
+          !holds[q]);
+      ref_ended[q] = ended_now[q] || (ref_ended[q] && !admitted);
+    end
+    load_admit_queue = -1;
+  endtask
+
+  // A bulk pass is held only on a code of S >= 9 x (14 + H) slots. The
+  // pipeline was held when it was free in the last cycle, a context surely
+  // could start there, and no pass started. Latency priority can hold the
+  // pipeline too, so only builds without a latency queue are checked.
+  function automatic bit code_holds(int code);
+    return code_slots[code] >= 9 * (14 + ((code == 0) ? HOLD0 : HOLD1));
+  endfunction
+
+  task automatic check_held(int h);
+    int prev;
+    bit other;
+    prev  = (cycle + HISTORY - 1) % HISTORY;
+    other = 1'b0;
+    for (int c = 0; c < NUM_CTX; c++) other = other || hist_ready_ctx[prev][c];
+    if (LATENCY_MASK == 0 && cycle > 0 && hist_idle[prev] && other && !pass_start) begin
+      seen_bulk_hold++;
+      check(hist_hold_code[prev], "pipeline held for a bulk context whose code is too short");
+    end
+    hist_hold_code[h] = 1'b0;
+    for (int c = 0; c < NUM_CTX; c++) begin
+      if (ctx_job[c] < 0 || !awaiting(c)) continue;
+      if (!jobs[ctx_job[c]].latency && code_holds(jobs[ctx_job[c]].code)) hist_hold_code[h] = 1'b1;
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Reset of the models
   // ---------------------------------------------------------------------------
   task automatic model_reset();
@@ -616,6 +753,22 @@ module sched_bench
     done_reason.delete();
     pop_queue = -1;
     for (int c = 0; c < NUM_CTX; c++) void_pending[c] = 1'b0;
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      ref_ended[q]     = 1'b0;
+      ref_displaced[q] = 1'b0;
+    end
+    for (int c = 0; c < NUM_CTX; c++) ref_holding[c] = 1'b0;
+    for (int i = 0; i < HISTORY; i++) begin
+      hist_idle[i]      = 1'b0;
+      hist_hold_code[i] = 1'b0;
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        hist_entitled[i][q]  = 1'b0;
+        hist_displaced[i][q] = 1'b0;
+      end
+    end
+    for (int k = 0; k < 4; k++) seen_tier[k] = 0;
+    seen_bulk_hold     = 0;
+    load_admit_queue   = -1;
     sq_active          = 1'b0;
     sq_slot            = '0;
     sq_slot_void       = 1'b0;
@@ -724,8 +877,8 @@ module sched_bench
   endtask
 
   initial begin
-    code_slots[0] = between(6, 14);
-    code_slots[1] = between(1, 4);
+    code_slots[0] = (SLOTS0 != 0) ? SLOTS0 : between(6, 14);
+    code_slots[1] = (SLOTS1 != 0) ? SLOTS1 : between(1, 4);
     for (int q = 0; q < NUM_QUEUES; q++) weights[q] = between(1, 8);
 
     for (int q = 0; q < NUM_QUEUES; q++) begin
@@ -739,6 +892,7 @@ module sched_bench
       code_cfg[k].cols   = COL_W'(code_slots[k]);
       code_cfg[k].slots  = NSLOT_W'(code_slots[k]);
       code_cfg[k].rows   = ROW_W'(4);
+      code_cfg[k].hold   = HOLD_W'((k == 0) ? HOLD0 : HOLD1);
     end
     sched_cfg.quantum      = QUANTUM_W'(QUANTUM);
     sched_cfg.bucket_rate  = TOKEN_W'(RATE);
@@ -788,9 +942,11 @@ module sched_bench
     observe_done();
     observe_release();
     drive_queues(h);
+    track_tiers(h);
     observe_sreq();
     drive_counters();
     drive_loads();
+    check_held(h);
     drive_sequencer(h);
     drive_pipeline(h);
     drive_bank_s(h);
@@ -829,6 +985,10 @@ module sched_bench
     int old2;
     int old4;
     int key;
+    int popped_best;
+    int popped_worst;
+    int best;
+    int worst;
     old1   = (cycle + HISTORY - 1) % HISTORY;
     old2   = (cycle + HISTORY - 2) % HISTORY;
     old4   = (cycle + HISTORY - 4) % HISTORY;
@@ -848,6 +1008,7 @@ module sched_bench
 
     job = fifo[popped][0];
     pop_queue = popped;
+    if (admit_valid) load_admit_queue = popped;
     check(admit_valid == !(jobs[job].head_reason != REASON_NONE || jobs[job].aborted), $sformatf(
           "admission of job %0d (reason %0d, aborted %0d) with admit_valid %0d",
           job,
@@ -874,11 +1035,39 @@ module sched_bench
       end
     end
 
-    // Largest admission key first within the class. The quotient of a queue
-    // is refreshed once every NUM_QUEUES cycles, so only a candidate that is
-    // ahead for every deficit age in that span is surely ahead.
+    // A bulk head of a better tier goes first. Tiers are judged over the
+    // ages the pick may see, so only a queue surely in a better tier than the
+    // one admitted is an error.
+    if (!jobs[job].latency) begin
+      tier_range(popped, popped_best, popped_worst);
+      if (admit_valid && popped_best == popped_worst) begin
+        seen_tier[popped_best]++;
+        seen_tier[0] += (popped_best == 2 && !hist_displaced[old2][popped]);
+      end
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        if (q == popped || !hist_bulk_ready[old2][q]) continue;
+        tier_range(q, best, worst);
+        check(worst >= popped_best, $sformatf(
+              "queue %0d (tier %0d to %0d) admitted ahead of queue %0d (tier %0d to %0d)",
+              popped,
+              popped_best,
+              popped_worst,
+              q,
+              best,
+              worst
+              ));
+      end
+    end
+
+    // Largest admission key first within the class and tier. The quotient of
+    // a queue is refreshed once every NUM_QUEUES cycles, so only a candidate
+    // that is ahead for every deficit age in that span is surely ahead.
     key = admission_key_range(popped, 1'b1);
     for (int q = 0; q < NUM_QUEUES; q++) begin
+      if (!jobs[job].latency) begin
+        tier_range(q, best, worst);
+        if (popped_best != popped_worst || best != worst || best != popped_best) continue;
+      end
       if (q != popped && (jobs[job].latency ? hist_latency_ready[old2][q]
                                             : hist_bulk_ready[old2][q])) begin
         check(admission_key_range(q, 1'b0) <= key, $sformatf(
@@ -1256,6 +1445,7 @@ module sched_bench
     end
 
     seq_ready_next = !(sq_active && !pass_end);
+    hist_idle[h]   = seq_ready_next && !pass_start;
     give_up_now    = give_up;
     slot           = sq_slot;
     abandon_valid  = sq_abandon;
@@ -1912,13 +2102,14 @@ module sched_bench
             ));
       check(jobs.size() > 20, "too few jobs in the run");
       check(
-          seen_chase > 0 && seen_abandon > 0 && (NUM_CTX < 3 || seen_restore > 0) && seen_take > 0
+          !EVERY_CASE || seen_chase > 0 && seen_abandon > 0 && (NUM_CTX < 3 || seen_restore > 0) && seen_take > 0
             && seen_cancel > 0 && seen_round > 0 && seen_forfeit > 0 && seen_from_s > 0
             && seen_bulk_reserved > 0 && seen_reserve_set > 0
             && (RATE == 0 || (seen_latency_pick > 0 && seen_hold > 0)),
           "a scheduling case was never reached");
+      check(code_holds(0) == 1'b0 || seen_bulk_hold > 0, "no held pass on a code that may hold");
       check(
-          (STALL == 0 || seen_stall > 0) && (SOFT_PCT == 0 || seen_soft > 0)
+          !EVERY_CASE || (STALL == 0 || seen_stall > 0) && (SOFT_PCT == 0 || seen_soft > 0)
               && (BAD_PPM == 0 || seen_bad > 0)
               && (FAIL_PPM == 0 || (seen_fail > 0 && seen_fail_chase > 0)),
           "a termination or load failure case was never reached");
@@ -1934,6 +2125,7 @@ module sched_bench
           seen_abort_done,
           seen_abort_sent
       };
+      tier_seen_o = '{seen_tier[1], seen_tier[2], seen_tier[0], seen_bulk_hold};
       done_o = 1'b1;
       passed_o = passed;
       failed_o = failed;
@@ -1948,6 +2140,10 @@ module sched_bench
           seen_abort_fifo, seen_abort_admit, seen_abort_loading, seen_abort_ready,
           seen_abort_staged, seen_abort_draining, seen_abort_restoring, seen_abort_flight,
           seen_abort_done, seen_abort_sent, seen_bulk_reserved, seen_reserve_set);
+      $display(
+          "sched[%0d ctx %0d queues]: admissions by tier: %0d entitled, %0d displaced (%0d at the credit limit), %0d by key, %0d held bulk passes",
+          NUM_CTX, NUM_QUEUES, seen_tier[1], seen_tier[2], seen_tier[0], seen_tier[3],
+          seen_bulk_hold);
     end
   endtask
 

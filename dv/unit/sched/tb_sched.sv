@@ -4,7 +4,7 @@
 
 module tb_sched;
 
-  localparam int unsigned BUILDS = 4;
+  localparam int unsigned BUILDS = 5;
   localparam time PERIOD = 10ns;
   localparam int TIMEOUT = 200000;
 
@@ -14,6 +14,7 @@ module tb_sched;
   int                passed [BUILDS];
   int                failed [BUILDS];
   int                abort_seen[BUILDS][10];
+  int                tier_seen [BUILDS][ 4];
 
   initial begin
     clk = 1'b0;
@@ -45,7 +46,8 @@ module tb_sched;
       .done_o      (done[0]),
       .passed_o    (passed[0]),
       .failed_o    (failed[0]),
-      .abort_seen_o(abort_seen[0])
+      .abort_seen_o(abort_seen[0]),
+      .tier_seen_o (tier_seen[0])
   );
 
   // Two contexts, empty bucket, drains longer than a pass
@@ -72,7 +74,8 @@ module tb_sched;
       .done_o      (done[1]),
       .passed_o    (passed[1]),
       .failed_o    (failed[1]),
-      .abort_seen_o(abort_seen[1])
+      .abort_seen_o(abort_seen[1]),
+      .tier_seen_o (tier_seen[1])
   );
 
   // Eight contexts and sixteen queues, two of them latency class, no aborts
@@ -99,7 +102,8 @@ module tb_sched;
       .done_o      (done[2]),
       .passed_o    (passed[2]),
       .failed_o    (failed[2]),
-      .abort_seen_o(abort_seen[2])
+      .abort_seen_o(abort_seen[2]),
+      .tier_seen_o (tier_seen[2])
   );
 
   // Three contexts and seven queues, a full bucket and quantum 2
@@ -126,7 +130,42 @@ module tb_sched;
       .done_o      (done[3]),
       .passed_o    (passed[3]),
       .failed_o    (failed[3]),
-      .abort_seen_o(abort_seen[3])
+      .abort_seen_o(abort_seen[3]),
+      .tier_seen_o (tier_seen[3])
+  );
+
+  // Long codes with no latency queue, for held passes: code slot 0 may hold
+  // (130 >= 9 x 14) and code slot 1 may not (130 < 9 x 15)
+  sched_bench #(
+      .NUM_CTX     (3),
+      .NUM_QUEUES  (4),
+      .SEED        (505),
+      .CYCLES      (20000),
+      .LATENCY_MASK('h0),
+      .QUANTUM     (64),
+      .RATE        (0),
+      .DEPTH       (0),
+      .CHUNKS      (6),
+      .PAUSE_PCT   (1),
+      .ARRIVE_PPM  (600),
+      .STALL       (0),
+      .SOFT_PCT    (0),
+      .BAD_PPM     (0),
+      .FAIL_PPM    (0),
+      .ABORT_PPM   (0),
+      .SLOTS0      (130),
+      .SLOTS1      (130),
+      .HOLD0       (0),
+      .HOLD1       (1),
+      .EVERY_CASE  (1'b0)
+  ) u_long (
+      .clk_i       (clk),
+      .rst_ni      (rst_ni),
+      .done_o      (done[4]),
+      .passed_o    (passed[4]),
+      .failed_o    (failed[4]),
+      .abort_seen_o(abort_seen[4]),
+      .tier_seen_o (tier_seen[4])
   );
 
   initial begin
@@ -159,6 +198,16 @@ module tb_sched;
       for (int i = 0; i < int'(BUILDS); i++) seen += abort_seen[i][k];
       if (seen == 0) begin
         $display("sched: abort case %0d never reached", k);
+        total_failed++;
+      end
+    end
+    // Every admission tier is reached by some build, and so is a held pass
+    for (int k = 0; k < 4; k++) begin
+      int seen;
+      seen = 0;
+      for (int i = 0; i < int'(BUILDS); i++) seen += tier_seen[i][k];
+      if (seen == 0) begin
+        $display("sched: tier case %0d never reached", k);
         total_failed++;
       end
     end

@@ -25,8 +25,22 @@ $(SCHED_DIR)/Vtb_sched: $(SCHED_SRC) rtl/qld_assert.svh dv/formal/qld_prop.svh r
 	  --x-assign unique --x-initial unique -Irtl -Idv/formal --top-module tb_sched --Mdir $(SCHED_DIR) \
 	  -o Vtb_sched -j $(JOBS) rtl/qld_lint.vlt dv/unit/sched/sched.vlt $(SCHED_SRC)
 
-# The summary line is printed last, after any simulator messages
-unit-sched: $(SCHED_DIR)/Vtb_sched
+# Admission tiers against their reference, qld_admit alone
+ADMIT_SRC := rtl/qld_pkg.sv rtl/qld_admit.sv dv/unit/sched/admit_bench.sv dv/unit/sched/tb_admit.sv
+
+$(SCHED_DIR)/Vtb_admit: $(ADMIT_SRC) rtl/qld_assert.svh rtl/qld_lint.vlt dv/unit/sched/sched.vlt \
+                        dv/unit/sched/unit.mk
+	@mkdir -p $(SCHED_DIR)/admit
+	$(VERILATOR) $(COVER_VFLAGS) --binary --timing --timescale 1ns/1ps --assert -Wall $(SCHED_WAIVERS) \
+	  --x-assign unique --x-initial unique -Irtl --top-module tb_admit --Mdir $(SCHED_DIR)/admit \
+	  -o ../Vtb_admit -j $(JOBS) rtl/qld_lint.vlt dv/unit/sched/sched.vlt $(ADMIT_SRC)
+
+# The summary lines are printed last, after any simulator messages
+unit-sched: $(SCHED_DIR)/Vtb_sched $(SCHED_DIR)/Vtb_admit
+	@$(SCHED_DIR)/Vtb_admit +verilator+rand+reset+2 +verilator+quiet > $(SCHED_DIR)/admit.log 2>&1; \
+	  status=$$?; grep -v '^admit: [0-9]' $(SCHED_DIR)/admit.log; \
+	  grep '^admit: [0-9]' $(SCHED_DIR)/admit.log || echo 'admit: 0 passed, 1 failed'; \
+	  test $$status = 0
 	@$(SCHED_DIR)/Vtb_sched +verilator+rand+reset+2 +verilator+quiet $(call cover_file,unit-sched) > $(SCHED_DIR)/run.log 2>&1; \
 	  status=$$?; grep -v '^sched: [0-9]' $(SCHED_DIR)/run.log; \
 	  grep '^sched: [0-9]' $(SCHED_DIR)/run.log || echo 'sched: 0 passed, 1 failed'; \
