@@ -777,9 +777,9 @@ and a queue holds a context while a job of the queue is loading, ready or
 decoding there. A queue whose job has ended, or whose packet is still being
 sent, therefore holds none.
 
-1. Entitled. A backlogged bulk queue is eligible when 4 x B x W >= 2 x Wb,
-   where W is its weight, so its weight share of the bulk contexts is at
-   least half a context. The eligible queues are ranked by weight, heaviest
+1. Entitled. A backlogged bulk queue is eligible when B x W >= Wb, where W
+   is its weight, so its weight share of the bulk contexts is at least one
+   whole context. The eligible queues are ranked by weight, heaviest
    first and the lower queue index first among equal weights, and the first
    B - 1 of them are entitled. No queue is entitled when B is 1. The tier
    holds the entitled queues that have a head waiting and hold no context.

@@ -64,8 +64,9 @@ module qld_admit
   localparam int unsigned RESERVED = NUM_CTX - 1;
 
   // A bulk queue is eligible for entitlement when its weight share of the B
-  // bulk contexts is at least F4 quarters of a context, 4 x B x w >= F4 x Wb
-  localparam int unsigned F4 = 2;
+  // bulk contexts is at least F4 quarters of a context, 4 x B x w >= F4 x Wb.
+  // F4 = 4 asks for a whole context.
+  localparam int unsigned F4 = 4;
   localparam int unsigned WSUM_W = WEIGHT_W + 4;
   localparam int unsigned SHARE_W = WSUM_W + 4;
   localparam int unsigned RANK_W = $clog2(NUM_QUEUES + 1);
@@ -198,17 +199,24 @@ module qld_admit
     end
   end
 
+  // Eligible queues ranked ahead of each queue
+  logic [NUM_QUEUES-1:0][RANK_W-1:0] rank;
+
+  always_comb begin
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      rank[q] = '0;
+      for (int j = 0; j < NUM_QUEUES; j++) begin
+        rank[q] = rank[q] + RANK_W'(eligible_q[j] && heavier_q[j][q]);
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       entitled_q <= '0;
     end else begin
       for (int q = 0; q < NUM_QUEUES; q++) begin
-        logic [RANK_W-1:0] rank;
-        rank = '0;
-        for (int j = 0; j < NUM_QUEUES; j++) begin
-          rank = rank + RANK_W'(eligible_q[j] && heavier_q[j][q]);
-        end
-        entitled_q[q] <= eligible_q[q] && (rank < RANK_W'(quota_eligible_q));
+        entitled_q[q] <= eligible_q[q] && (rank[q] < RANK_W'(quota_eligible_q));
       end
     end
   end

@@ -29,7 +29,7 @@ module admit_bench
   // ---------------------------------------------------------------------------
   // Eligibility 4 x B x weight >= F4 x Wb, and the register stages that a
   // change needs before the pick sees it
-  localparam int F4 = 2;
+  localparam int F4 = 4;
   localparam int RESERVED = NUM_CTX - 1;
   localparam int SETTLE = 10;
   localparam int WAIT_LIMIT = 12;
@@ -437,10 +437,10 @@ module admit_bench
       return;
     end
 
-    // An entitled queue retakes the context its job freed. At 4:2:1:1 (Wb
-    // 8) queues 0 and 1 are eligible (12 x w >= 16) and entitled, though
+    // An entitled queue retakes the context its job freed. At 4:4:1:1 (Wb
+    // 10) queues 0 and 1 are eligible (12 x w >= 40) and entitled, though
     // queue 3 has the largest key.
-    setup('{0, 1, 2, -1}, '{4, 2, 1, 1, 1, 1, 1, 1}, '{10, 20, 30, 40, 0, 0, 0, 0},
+    setup('{0, 1, 2, -1}, '{4, 4, 1, 1, 1, 1, 1, 1}, '{10, 20, 30, 40, 0, 0, 0, 0},
           '{2, 2, 2, 2, 0, 0, 0, 0});
     job_end(0);
     free_and_check(0, 0, "entitled queue 0 after its job");
@@ -449,16 +449,17 @@ module admit_bench
     job_end(2);
     free_and_check(2, 3, "queue 2 after its job, key tier");
 
-    // At most B - 1 = 2 entitled: four queues of weight 4 are all eligible,
-    // and only queues 0 and 1 are entitled
-    setup('{4, 5, 6, -1}, '{4, 4, 4, 4, 1, 1, 1, 1}, '{10, 20, 30, 40, 0, 0, 0, 0},
-          '{1, 1, 1, 1, 0, 0, 0, 0});
-    job_end(0);
-    free_and_check(0, 1, "first of two entitled");
-    job_end(1);
-    free_and_check(1, 0, "second of two entitled");
+    // At most B - 1 = 2 entitled: three queues of weight 4 (Wb 12) are all
+    // eligible, and only queues 0 and 1 are entitled. Queue 2 then goes by
+    // key behind queue 0, and entitled queue 1 goes ahead of queue 2, which
+    // the admission of queue 0 displaced.
+    setup('{0, 1, 2, -1}, '{4, 4, 4, 1, 1, 1, 1, 1}, '{30, 20, 10, 0, 0, 0, 0, 0},
+          '{2, 2, 2, 0, 0, 0, 0, 0});
     job_end(2);
-    free_and_check(2, 3, "eligible but not entitled, key tier");
+    free_and_check(2, 0, "eligible but not entitled, key tier");
+    job_end(1);
+    free_and_check(1, 1, "entitled ahead of displaced");
+    check(ref_displaced[2], "queue 2 not displaced in the reference");
 
     // A displaced queue goes ahead of the key tier. Eight queues of weight 1
     // (none eligible, 12 < 16). Queues 0 and 1 end jobs, queue 7 takes the

@@ -61,7 +61,7 @@ module sched_bench
 
   // Admission tiers: eligibility 4 x B x weight >= F4 x Wb, the credit limit
   // of a waiting queue, and the code size below which a bulk pass never holds
-  localparam int F4 = 2;
+  localparam int F4 = 4;
   localparam int CREDIT_LIMIT = 1024;
   localparam int NO_TIER = 4;
 
@@ -2141,7 +2141,7 @@ module sched_bench
           seen_abort_staged, seen_abort_draining, seen_abort_restoring, seen_abort_flight,
           seen_abort_done, seen_abort_sent, seen_bulk_reserved, seen_reserve_set);
       $display(
-          "sched[%0d ctx %0d queues]: admissions by tier: %0d entitled, %0d displaced (%0d at the credit limit), %0d by key, %0d held bulk passes",
+          "sched[%0d ctx %0d queues]: admissions by tier: %0d entitled, %0d displaced (%0d at the credit limit), %0d by key, %0d cycles held for bulk passes",
           NUM_CTX, NUM_QUEUES, seen_tier[1], seen_tier[2], seen_tier[0], seen_tier[3],
           seen_bulk_hold);
     end
