@@ -800,8 +800,8 @@ largest first, and equal keys go in round-robin order after the last
 admission. The key is the deficit of the queue less 1,024 slots for the job
 to be admitted and for every context the queue holds, per unit of weight.
 Record-only admissions (heads that complete as ABORTED without a load) are
-chosen in the same way, but they neither end nor displace a queue and do not
-clear either flag.
+chosen in the same way, but they displace no other queue and leave the flags
+of their own queue as they were.
 
 .. table:: Table 17. Admission key of a queue
 
@@ -826,11 +826,10 @@ admitted as displaced, so no queue waits without bound.
 
 The pick works on registers, so it sees its inputs a few cycles late. Heads,
 contexts, the displaced flags and the credit-limit condition are one cycle
-old.
-Eligibility and entitlement are formed in three registered stages from the
-backlog that qld_share registers, so a change of backlog reaches the tiers
-five cycles later and a change of weight or of the reserve bit four cycles
-later. The D term of each queue is refreshed once every NUM_QUEUES cycles, so
+old. Eligibility and entitlement are formed in three registered stages from
+the backlog that qld_share registers, so a change of backlog reaches the
+tiers five cycles later and a change of weight or of the reserve bit four
+cycles later. The D term of each queue is refreshed once every NUM_QUEUES cycles, so
 an admission can see a deficit up to NUM_QUEUES + 5 cycles old. N is two or
 three cycles old, and the admission after another waits until the first one
 shows in N.
