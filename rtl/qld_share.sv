@@ -42,8 +42,9 @@ module qld_share
     output logic [   NUM_CTX-1:0][   NUM_CTX-1:0] ctx_owed_o,
     output logic [   TOKEN_W+1:0]                 tokens_o,
 
-    // Backlog and queues at the credit limit, for admission
+    // Backlog, owed queues and queues at the credit limit, for admission
     output logic [NUM_QUEUES-1:0] backlog_o,
+    output logic [NUM_QUEUES-1:0] owed_o,
     output logic [NUM_QUEUES-1:0] at_limit_o,
 
     // Counter control and snapshot
@@ -316,6 +317,10 @@ module qld_share
 
   assign backlog_o  = backlog_q;
   assign at_limit_o = at_limit;
+
+  for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_owed
+    assign owed_o[q] = !deficit_q[q][DEFICIT_W-1] && (deficit_q[q] != '0);
+  end
 
   // Keys for the picks, saturated to KEY_W
   logic [NUM_QUEUES-1:0][KEY_W-1:0] key_q;
