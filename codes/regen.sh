@@ -15,6 +15,9 @@ python3 codes/gen_code.py --name t_edge     --z 256 --rows 8  --cols 24  --seed 
 python3 codes/gen_code.py --name t_edge_z128 --z 128 --rows 8 --cols 24  --seed 7 --light 9 --column 5:0,4,1,2 --column 13:0,1,2,3,4 --edge-shifts 4
 python3 codes/gen_code.py --name t_edge_z64 --z 64  --rows 8  --cols 24  --seed 7 --light 9 --column 5:0,4,1,2 --column 13:0,1,2,3,4 --edge-shifts 4
 python3 codes/gen_code.py --name l824_z16   --z 16  --rows 8  --cols 24  --seed 824
+python3 codes/gen_code.py --name r867       --z 256 --rows 16 --cols 120 --seed 867
+python3 codes/gen_code.py --name r867_z64   --z 64  --rows 16 --cols 120 --seed 867
+python3 codes/gen_code.py --name l420_z16   --z 16  --rows 4  --cols 20  --seed 420 --deal rows --profile 3:16 --parity-weight 3
 
 LANES="--deal rows --column 0:0,4,8,12 --column 1:1,5,9,13 --column 2:2,6,10,14 --column 3:3,7,11,15
        --column 4:1,6,9,12 --column 5:1,6,9,15 --column 6:1,6,12,15 --column 7:1,9,12,15 --column 8:6,9,12,15

@@ -11,8 +11,9 @@ BUILD_z64c4        := 64  4        5      16          20
 BUILD_layout       := 16  2        5      4           8
 BUILD_layout_rows4 := 16  2        5      4           4
 
-# layout_rows4 is only linted and laid out (qld_cnu), because qld_cnu at
-# MAX_ROWS 8 needs more memory to route than the layout machine has.
+# layout_rows4 is the build of the qld_cnu layout, because qld_cnu at
+# MAX_ROWS 8 needs more memory to route than the layout machine has. One
+# top-level test runs at it.
 BUILDS             := default z128 z64 z64c3 z64c4 layout layout_rows4
 
 build_word          = $(word $(2),$(BUILD_$(1)))

@@ -40,6 +40,8 @@
 #define QLD_SCHED_CTRL_RESERVE   (1u << 0)
 #define QLD_SCHED_STATUS         0x003Cu
 #define QLD_SCHED_STATUS_RESERVE (1u << 0)
+#define QLD_SHARE_LIMIT          0x0048u
+#define QLD_SHARE_GRACE          0x004Cu
 
 /* Performance counters, read from the latest snapshot */
 #define QLD_PERF_CTRL            0x0800u
@@ -54,6 +56,7 @@
 #define QLD_PERF_GRANTED         0x081Cu
 #define QLD_PERF_FORFEIT         0x0820u
 #define QLD_PERF_HELD            0x0824u
+#define QLD_PERF_FORGIVEN        0x0828u
 #define QLD_PERF_CHARGED(q)      (0x0840u + 4u * (q))
 #define QLD_QUEUE_DEFICIT(q)     (0x0880u + 4u * (q))
 

@@ -56,8 +56,11 @@ module qld_cover_ports
   localparam logic [APB_AW-1:0] A_SCHED_STATUS = 16'h003C;
   localparam logic [APB_AW-1:0] A_ABORT = 16'h0040;
   localparam logic [APB_AW-1:0] A_ABORT_STATUS = 16'h0044;
+  localparam logic [APB_AW-1:0] A_SHARE_LIMIT = 16'h0048;
+  localparam logic [APB_AW-1:0] A_SHARE_GRACE = 16'h004C;
   localparam logic [APB_AW-1:0] A_PERF_CTRL = 16'h0800;
   localparam logic [APB_AW-1:0] A_PERF_HELD = 16'h0824;
+  localparam logic [APB_AW-1:0] A_PERF_FORGIVEN = 16'h0828;
 
   // Queue register banks are 16 words apart, one word a queue
   function automatic logic in_bank(input logic [APB_AW-1:0] addr, input logic [APB_AW-1:0] base);
@@ -94,7 +97,7 @@ module qld_cover_ports
 
   assign fixed_rw      = addr inside {A_ERR_STATUS, A_IRQ_ENABLE, A_QUANTUM, A_BUCKET_RATE,
                                       A_BUCKET_DEPTH, A_STALL_PASSES, A_LOAD_TIMEOUT, A_SCHED_CTRL,
-                                      A_ABORT, A_PERF_CTRL};
+                                      A_ABORT, A_PERF_CTRL, A_SHARE_LIMIT, A_SHARE_GRACE};
   assign fixed_ro      = addr inside {A_ID, A_BUILD, A_CTX_BUSY, A_STRAY_COUNT, A_BUCKET_LEVEL,
                                       A_SCHED_STATUS, A_ABORT_STATUS};
 
@@ -108,7 +111,7 @@ module qld_cover_ports
   assign code_reg = (addr[APB_AW-1:6] == 10'h00C) && (code_word < 3'd4);
   assign code_ctrl = code_reg && (code_word == 3'd0);
   assign code_slots = code_reg && (code_word == 3'd2);
-  assign perf_ro = (addr > A_PERF_CTRL) && (addr <= A_PERF_HELD);
+  assign perf_ro = (addr > A_PERF_CTRL) && (addr <= A_PERF_FORGIVEN);
 
   assign table_reg = (addr >= 16'h4000) && (addr < 16'hC000);
   assign table_slot = addr[13:5];

@@ -55,6 +55,7 @@ TB_SIM_Z64C3  := $(call tb_sim,z64c3)
 TB_SIM_Z64C4  := $(call tb_sim,z64c4)
 TB_SIM_Z128   := $(call tb_sim,z128)
 TB_SIM_LAYOUT := $(call tb_sim,layout)
+TB_SIM_LAYOUT_ROWS4 := $(call tb_sim,layout_rows4)
 
 # -----------------------------------------------------------------------------
 # Top-level tests
@@ -246,6 +247,12 @@ TOP_BIN_layout          := $(TB_SIM_LAYOUT)
 TOP_ARGS_layout         := --code l824_z16.qct --rber 1e-2 --queues 4 --latency-queues 3 --full-out \
                            --bp 0.2 --gap 0.1 --frames 200 --seed 67
 
+# build layout_rows4, the MAX_ROWS of the qld_cnu layout
+TOP_NAMES   += layout-rows4
+TOP_BIN_layout-rows4    := $(TB_SIM_LAYOUT_ROWS4)
+TOP_ARGS_layout-rows4   := --code l420_z16.qct --sense mix --rber 2e-2 --queues 4 --latency-queues 3 \
+                           --full-out --bp 0.2 --gap 0.1 --frames 48 --seed 241
+
 # build z128
 TOP_NAMES   += z128-edge
 TOP_BIN_z128-edge       := $(TB_SIM_Z128)
@@ -386,6 +393,71 @@ TARGET_ARGS_share-binary-open := --code r889.qct --rber 4e-3 --queues 4 --weight
                                  --queue-jobs 160,80,40,20 --reserve 0 --share-window 20000 \
                                  --name binary-open --seed 151
 
+# 8:4:2:1 with the reserve set on three contexts, so two bulk contexts. Every
+# job must complete, and the shares are reported.
+TARGET_NAMES += share-binary-c3
+TARGET_BIN_share-binary-c3  := $(TB_SIM_Z64C3)
+TARGET_ARGS_share-binary-c3 := --code r889_z64.qct --rber 4e-3 --queues 5 --weights 8,4,2,1,1 \
+                               --latency-queues 4 --queue-jobs 160,80,40,20,0 --reserve 1 \
+                               --share-window 20000 --share-report --name binary-c3 --seed 151
+
+# Weights 4,4,4,4 and twelve of 1 with the reserve cleared. Every job must
+# complete, and the shares and the longest absence per queue are reported.
+TARGET_NAMES += share-team-flat
+TARGET_BIN_share-team-flat  := $(OBJ)/qld_sim
+TARGET_ARGS_share-team-flat := --code r889.qct --sense hard --rber 4e-3 --queues 16 \
+                               --weights 4,4,4,4,1x12 --frames 400 --seed 7 --reserve 0 \
+                               --share-window 20000 --share-report --name team-flat
+
+# 3:1 with each job submitted 100 cycles after the status beat of the one
+# before, so both queues empty at every job end
+TARGET_NAMES += share-closed
+TARGET_BIN_share-closed     := $(OBJ)/qld_sim
+TARGET_ARGS_share-closed    := --code r889.qct --rber 4e-3 --queues 2 --weights 3,1 --queue-jobs 150,50 \
+                               --closed-loop 100 --reserve 0 --share-window 20000 --name closed \
+                               --seed 113
+
+# 4:2:1:1 on three bulk contexts with a code of 120 slots a pass, below the
+# 126 slots that back-to-back held passes need for 90% issue. The issue rate
+# is asserted in every window, and the held passes and shares are reported.
+TARGET_NAMES += share-short
+TARGET_BIN_share-short      := $(OBJ)/qld_sim
+TARGET_ARGS_share-short     := --code r867.qct --rber 4e-3 --queues 5 --weights 4,2,1,1,1 \
+                               --latency-queues 4 --queue-jobs 128,64,32,32,0 --reserve 1 \
+                               --share-window 20000 --share-report --name short --seed 149
+
+# 4:2:1:1 on three bulk contexts with SOFT3 and SOFT2 jobs that run to the
+# cap of 60 iterations, 61 passes each. Reported only, because a queue that
+# takes turns is owed less than one such job a window.
+TARGET_NAMES += share-soft
+TARGET_BIN_share-soft       := $(OBJ)/qld_sim
+TARGET_ARGS_share-soft      := --code r889.qct --queues 5 --weights 4,2,1,1,1 --latency-queues 4 \
+                               --queue-jobs 16,8,4,4,0 --queue-sense 3,2,3,2,0 \
+                               --queue-rber 2.6e-2,2e-2,2.6e-2,2e-2,4e-3 --queue-cap 60x5 --reserve 1 \
+                               --share-window 20000 --share-report --name soft --seed 131
+
+# A latency queue of weight 2 kept backlogged beside bulk queues at 4:2:1 on
+# three bulk contexts. Its slots in every window must stay within the
+# bucket's refill, depth and one job of debt, and the bulk queues are
+# measured for share among themselves.
+TARGET_NAMES += share-latency-stream
+TARGET_BIN_share-latency-stream  := $(OBJ)/qld_sim
+TARGET_ARGS_share-latency-stream := --code r889.qct --rber 4e-3 --queues 4 --weights 4,2,1,2 \
+                                    --latency-queues 3 --queue-jobs 128,64,32,40 --reserve 1 \
+                                    --bucket-rate 32 --bucket-depth 288 --share-window 20000 \
+                                    --share-classes bulk --name latency-stream --seed 233
+
+# Queue 1 made latency class and back, and the latency queue 4 made bulk,
+# each while the queue holds jobs. Windows with a change are not measured.
+TARGET_NAMES += share-class-change
+TARGET_BIN_share-class-change  := $(OBJ)/qld_sim
+TARGET_ARGS_share-class-change := --code r889.qct --rber 4e-3 --queues 5 --weights 4,2,1,1,1 \
+                                  --latency-queues 4 --queue-jobs 96,48,48,24,24 --reserve 1 \
+                                  --bucket-rate 64 --bucket-depth 1024 \
+                                  --class-change 30000:1:2:latency --class-change 60000:4:1:bulk \
+                                  --class-change 90000:1:3:bulk --share-window 20000 --share-report \
+                                  --name class-change --seed 239
+
 # latency bound: every bulk context on capped 60-iteration jobs, one bulk
 # queue correcting and reloading, latency jobs released at random phases
 TARGET_NAMES += latency-hard
@@ -510,6 +582,60 @@ TOP_BIN_share-team   := $(TB_SIM_Z64C4)
 TOP_ARGS_share-team  := --code r889_z64.qct --sense hard --rber 4e-3 --queues 16 \
                         --weights 8,8,4,4,1x12 --frames 240 --reserve 0 --share-window 20000 \
                         --share-min-weight 4 --assert-targets --name ci-team --seed 7
+
+# The scenarios of make target-share-binary-c3 to target-share-class-change
+# at CI size. Those whose shares are only reported still assert that every job
+# completes bit-exact, the credit identity and the issue rate in every window.
+TOP_NAMES    += share-binary-c3
+TOP_BIN_share-binary-c3  := $(TB_SIM_Z64C3)
+TOP_ARGS_share-binary-c3 := --code r889_z64.qct --rber 4e-3 --queues 5 --weights 8,4,2,1,1 \
+                            --latency-queues 4 --queue-jobs 96,48,24,12,0 --reserve 1 \
+                            --share-window 20000 --share-report --assert-targets \
+                            --name ci-binary-c3 --seed 139
+
+TOP_NAMES    += share-team-flat
+TOP_BIN_share-team-flat  := $(TB_SIM_Z64C4)
+TOP_ARGS_share-team-flat := --code r889_z64.qct --sense hard --rber 4e-3 --queues 16 \
+                            --weights 4,4,4,4,1x12 --frames 240 --reserve 0 --share-window 20000 \
+                            --share-report --assert-targets --name ci-team-flat --seed 7
+
+TOP_NAMES    += share-closed
+TOP_BIN_share-closed     := $(TB_SIM_Z64C4)
+TOP_ARGS_share-closed    := --code r889_z64.qct --rber 4e-3 --queues 2 --weights 3,1 --queue-jobs 72,24 \
+                            --closed-loop 100 --reserve 0 --share-window 20000 --assert-targets \
+                            --name ci-closed --seed 173
+
+TOP_NAMES    += share-short
+TOP_BIN_share-short      := $(TB_SIM_Z64C4)
+TOP_ARGS_share-short     := --code r867_z64.qct --rber 4e-3 --queues 5 --weights 4,2,1,1,1 \
+                            --latency-queues 4 --queue-jobs 64,32,16,16,0 --reserve 1 \
+                            --share-window 20000 --share-report --assert-targets --name ci-short \
+                            --seed 137
+
+TOP_NAMES    += share-soft
+TOP_BIN_share-soft       := $(TB_SIM_Z64C4)
+TOP_ARGS_share-soft      := --code r889_z64.qct --queues 5 --weights 4,2,1,1,1 --latency-queues 4 \
+                            --queue-jobs 8,4,2,2,0 --queue-sense 3,2,3,2,0 \
+                            --queue-rber 2.6e-2,2e-2,2.6e-2,2e-2,4e-3 --queue-cap 60x5 --reserve 1 \
+                            --share-window 20000 --share-report --assert-targets --name ci-soft \
+                            --seed 229
+
+TOP_NAMES    += share-latency-stream
+TOP_BIN_share-latency-stream  := $(TB_SIM_Z64C4)
+TOP_ARGS_share-latency-stream := --code r889_z64.qct --rber 4e-3 --queues 4 --weights 4,2,1,2 \
+                                 --latency-queues 3 --queue-jobs 64,32,16,24 --reserve 1 \
+                                 --bucket-rate 32 --bucket-depth 288 --share-window 20000 \
+                                 --share-classes bulk --assert-targets --name ci-latency-stream \
+                                 --seed 233
+
+TOP_NAMES    += share-class-change
+TOP_BIN_share-class-change  := $(TB_SIM_Z64C4)
+TOP_ARGS_share-class-change := --code r889_z64.qct --rber 4e-3 --queues 5 --weights 4,2,1,1,1 \
+                               --latency-queues 4 --queue-jobs 48,24,24,12,12 --reserve 1 \
+                               --bucket-rate 64 --bucket-depth 1024 \
+                               --class-change 20000:1:2:latency --class-change 40000:4:1:bulk \
+                               --class-change 60000:1:3:bulk --share-window 20000 --share-report \
+                               --assert-targets --name ci-class-change --seed 239
 
 # The reserve cleared and set again under four bulk SOFT3 jobs at cap 60, as
 # in make target-latency-toggle

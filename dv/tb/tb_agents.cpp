@@ -48,6 +48,9 @@ bool Bench::desc_eligible(int queue) const {
       (outstanding_[queue] > 0 || cycle_ < release_[queue])) {
     return false;
   }
+  if (options_.closed_loop >= 0 && (outstanding_[queue] > 0 || cycle_ < release_[queue])) {
+    return false;
+  }
   if (is_latency(queue) && toggle_ != ToggleState::OFF && toggle_ != ToggleState::SHOWN) {
     return false;
   }
@@ -332,11 +335,26 @@ void Bench::sample_sreq() {
   }
   last_request_[queue] = sreq_since_;
 
-  if (id != job.id || cols != code.cols || planes_m1 != job.sense || latency != job.latency) {
+  // back in a context after an absence
+  if (absent_since_[queue] != 0) {
+    const uint64_t absence = sreq_since_ - std::min(sreq_since_, absent_since_[queue]);
+    longest_absence_[queue] = std::max(longest_absence_[queue], absence);
+    ++absences_[queue];
+    absent_since_[queue] = 0;
+  }
+
+  // The class bit follows QUEUE_CFG, and near a class change either value
+  // may be seen
+  const bool class_ok = request_class_ok(queue, latency != 0);
+  if (class_ok) {
+    if ((latency != 0) != job.latency) ++changed_requests_;
+    job.latency = latency != 0;
+  }
+  if (id != job.id || cols != code.cols || planes_m1 != job.sense || !class_ok) {
     std::snprintf(
         text, sizeof text,
         "sense request job 0x%04x cols %d planes_m1 %d latency %d, expected 0x%04x %d %d %d", id,
-        cols, planes_m1, latency, job.id, code.cols, job.sense, job.latency);
+        cols, planes_m1, latency, job.id, code.cols, job.sense, is_latency(queue));
     fail(&job, text);
   }
   if (ctx >= build_.num_ctx) {
@@ -699,6 +717,18 @@ void Bench::finish_job(Job& job, const std::vector<uint32_t>& record) {
   if (job.requested && job.ctx >= 0 && job.ctx < build_.num_ctx && ctx_job_[job.ctx] == job.index) {
     ctx_job_[job.ctx] = -1;
     if (job.ctx == build_.num_ctx - 1) top_free_since_ = cycle_;
+
+    // a backlogged queue left with no context starts an absence
+    bool holds = false;
+    for (int c = 0; c < build_.num_ctx; ++c) {
+      holds = holds || (ctx_job_[c] >= 0 && jobs_[ctx_job_[c]].queue == job.queue);
+    }
+    if (!holds && waiting_[job.queue] > 0 && absent_since_[job.queue] == 0) {
+      absent_since_[job.queue] = cycle_;
+    }
+  }
+  if (options_.closed_loop >= 0) {
+    release_[job.queue] = cycle_ + static_cast<uint64_t>(options_.closed_loop);
   }
   if (options_.latency_gap_max > 0 && job.latency) {
     const uint32_t span = static_cast<uint32_t>(options_.latency_gap_max - options_.latency_gap_min);

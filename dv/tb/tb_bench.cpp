@@ -22,6 +22,8 @@ Bench::Bench(const Options& options, VerilatedContext* context)
   build_.num_queues = QLD_NUM_QUEUES;
   build_.max_rows   = QLD_MAX_ROWS;
   limit_            = options.limit < 0 ? (1 << (build_.msg_w - 1)) - 1 : options.limit;
+  for (int latency : options.latency_queues) latency_now_[latency] = true;
+  for (int q = 0; q < options.queues; ++q) weight_now_[q] = options.weights[q];
 
   // chance of starting a stall burst, so that stalls fill a fraction bp of cycles
   const double burst = options.bp_burst;
@@ -183,6 +185,7 @@ void Bench::reset_in_traffic() {
     release_[q]     = 0;
   }
   last_request_.fill(0);
+  absent_since_.fill(0);
   desc_job_        = -1;
   phantom_counted_ = false;
   ctx_job_.fill(-1);
@@ -461,11 +464,18 @@ bool Bench::program() {
     const char* name;
   } scheduling[] = {{options_.quantum, REG_QUANTUM, "QUANTUM"},
                     {options_.bucket_rate, REG_BUCKET_RATE, "BUCKET_RATE"},
-                    {options_.bucket_depth, REG_BUCKET_DEPTH, "BUCKET_DEPTH"}};
+                    {options_.bucket_depth, REG_BUCKET_DEPTH, "BUCKET_DEPTH"},
+                    {options_.share_grace, REG_SHARE_GRACE, "SHARE_GRACE"}};
   for (const auto& reg : scheduling) {
     if (reg.value < 0) continue;
     write_reg(reg.addr, static_cast<uint32_t>(reg.value));
     expect_reg(reg.addr, static_cast<uint32_t>(reg.value), reg.name);
+  }
+  if (options_.credit_limit >= 0) {
+    const uint32_t limits = static_cast<uint32_t>(options_.credit_limit) |
+                            (static_cast<uint32_t>(options_.debt_limit) << 16);
+    write_reg(REG_SHARE_LIMIT, limits);
+    expect_reg(REG_SHARE_LIMIT, limits, "SHARE_LIMIT");
   }
 
   // Reserve bit, written while every context is free, so the status bit
@@ -564,6 +574,13 @@ void Bench::check_registers_at_reset() {
   for (int t = 0; t < LLR_TABLES; ++t) {
     expect_reg(REG_LLR_TABLE + 4 * t, LLR_RESET_VALUE, "LLR_TABLE after reset");
   }
+
+  // share registers at their reset values, PERF_FORGIVEN read-only
+  expect_reg(REG_QUANTUM, QUANTUM_RESET, "QUANTUM after reset");
+  expect_reg(REG_SHARE_LIMIT, SHARE_LIMIT_RESET, "SHARE_LIMIT after reset");
+  expect_reg(REG_SHARE_GRACE, SHARE_GRACE_RESET, "SHARE_GRACE after reset");
+  expect_reg(REG_PERF_FORGIVEN, 0, "PERF_FORGIVEN after reset");
+  write_reg(REG_PERF_FORGIVEN, 0x1, true);
 
   // unmapped addresses
   read_reg(0x000C, true);
@@ -664,6 +681,7 @@ int Bench::run() {
   if (!stopped() && program()) {
     traffic_             = true;
     const uint64_t start = cycle_;
+    traffic_start_       = cycle_;
     last_completion_     = cycle_;
     uint64_t max_cycles  = options_.max_cycles;
     if (max_cycles == 0) {
@@ -690,6 +708,7 @@ int Bench::run() {
       contract_step();
       reserve_step();
       tokens_step();
+      class_change_step();
       if (options_.share_window > 0 && cycle_ >= next_snapshot_) {
         request_snapshot();
         next_snapshot_ += options_.share_window;
@@ -807,11 +826,13 @@ int Bench::report() {
 
   report_perf();
   report_share();
+  report_latency_slots();
   report_waits();
   report_targets();
   report_contract();
   report_schedule();
   report_reserve();
+  report_class_changes();
   if (worst) {
     std::printf(
         "qld_sim: latency class: %d jobs into an idle queue, worst %llu cycles at %d iterations, "

@@ -42,9 +42,12 @@ constexpr uint32_t REG_SCHED_CTRL    = 0x0038;
 constexpr uint32_t REG_SCHED_STATUS  = 0x003C;
 constexpr uint32_t REG_ABORT         = 0x0040;
 constexpr uint32_t REG_ABORT_STATUS  = 0x0044;
+constexpr uint32_t REG_SHARE_LIMIT   = 0x0048;
+constexpr uint32_t REG_SHARE_GRACE   = 0x004C;
 constexpr uint32_t REG_PERF_CTRL     = 0x0800;
 constexpr uint32_t REG_PERF_CYCLES   = 0x0804;
 constexpr uint32_t REG_PERF_HELD     = 0x0824;
+constexpr uint32_t REG_PERF_FORGIVEN = 0x0828;
 constexpr uint32_t REG_PERF_CHARGED  = 0x0840;
 constexpr uint32_t REG_QUEUE_DEFICIT = 0x0880;
 constexpr uint32_t REG_QUEUE_CFG     = 0x0100;
@@ -62,6 +65,9 @@ constexpr uint32_t SLOT_STRIDE       = 0x20;
 constexpr uint32_t ID_VALUE          = 0x514C4401;
 constexpr uint32_t LLR_RESET_VALUE   = 0xFFFF1111;
 constexpr uint32_t QUEUE_CFG_RESET   = 0x00000100;
+constexpr uint32_t QUANTUM_RESET     = 8;
+constexpr uint32_t SHARE_LIMIT_RESET = 1280u | (1280u << 16);
+constexpr uint32_t SHARE_GRACE_RESET = 2048;
 
 constexpr int MAX_QUEUES   = 16;
 constexpr int QUEUE_DEPTH  = 8;
@@ -222,6 +228,21 @@ struct Options {
   int latency_sweep_step  = 0;
   int latency_sweep_span  = 0;
   bool latency_tokens     = false;
+
+  // closed loop, class changes and the share rules' registers
+  int closed_loop          = -1;
+  struct ClassChange {
+    uint64_t cycle = 0;
+    int queue      = 0;
+    int weight     = 1;
+    bool latency   = false;
+  };
+  std::vector<ClassChange> class_changes;
+  bool share_bulk_only     = false;
+  bool share_report        = false;
+  int credit_limit         = -1;
+  int debt_limit           = -1;
+  int share_grace          = -1;
 };
 
 bool parse_options(int argc, char** argv, Options& options, std::string& error);
@@ -341,6 +362,10 @@ struct Snapshot {
   uint32_t held = 0;
   std::array<uint32_t, MAX_QUEUES> charged{};
   std::array<int32_t, MAX_QUEUES> deficit{};
+  uint32_t forgiven = 0;
+
+  // queue configuration rewritten in the window that ends here
+  bool config_changed = false;
 
   // backlog of each queue in the window that ends here
   std::array<bool, MAX_QUEUES> sure_all{};
@@ -364,6 +389,8 @@ struct ShareWindow {
   uint32_t occ2_iss = 0;
   uint32_t held     = 0;
   bool mixed        = false;
+  bool changed      = false;
+  uint32_t latency_slots = 0;
   std::array<bool, MAX_QUEUES> backlogged{};
   std::array<ShareCell, MAX_QUEUES> cells{};
 };
@@ -450,12 +477,18 @@ class Bench {
   void report_share();
   void report_targets();
   void report_waits();
+  void report_latency_slots();
   void target_line(const char* text, bool met);
 
   // reserve control and latency release
   void reserve_step();
   void tokens_step();
   void report_reserve();
+
+  // queue class and weight rewritten in mid-traffic
+  void class_change_step();
+  bool request_class_ok(int queue, bool latency) const;
+  void report_class_changes();
 
   // scheduling trace and directed latency cases
   void watch_schedule();
@@ -529,6 +562,7 @@ class Bench {
   int completed_                               = 0;
   size_t next_reset_                           = 0;
   uint64_t last_completion_                    = 0;
+  uint64_t traffic_start_                      = 0;
 
   // errors
   int global_errors_ = 0;
@@ -606,6 +640,12 @@ class Bench {
   int targets_missed_ = 0;
   bool held_missing_  = false;
 
+  // absence of a backlogged queue from every context, from a job's status
+  // beat to the queue's next sense request
+  std::array<uint64_t, MAX_QUEUES> absent_since_{};
+  std::array<uint64_t, MAX_QUEUES> longest_absence_{};
+  std::array<int, MAX_QUEUES> absences_{};
+
   // wait of each queue's head for a context
   std::array<uint64_t, MAX_QUEUES> last_request_{};
   std::array<uint64_t, MAX_QUEUES> longest_wait_{};
@@ -627,6 +667,19 @@ class Bench {
   int status_one_reads_       = 0;
   int bulk_after_set_         = 0;
   int top_bulk_jobs_          = 0;
+
+  // class and weight of each queue as last written, and the class changes
+  std::array<bool, MAX_QUEUES> latency_now_{};
+  std::array<int, MAX_QUEUES> weight_now_{};
+  std::array<bool, MAX_QUEUES> latency_before_{};
+  std::array<uint64_t, MAX_QUEUES> class_written_at_{};
+  size_t next_change_      = 0;
+  bool change_busy_        = false;
+  bool config_changed_     = false;
+  int changes_done_        = 0;
+  int changes_busy_queue_  = 0;
+  int changed_requests_    = 0;
+  bool forgiven_missing_   = false;
 
   // latency jobs released once the bucket holds a pass
   std::array<bool, MAX_QUEUES> tokens_ok_{};

@@ -244,12 +244,8 @@ double Bench::queue_gap(int queue) const {
   return options_.queue_gap.empty() ? options_.gap : options_.queue_gap[queue];
 }
 
-bool Bench::is_latency(int queue) const {
-  for (int latency : options_.latency_queues) {
-    if (latency == queue) return true;
-  }
-  return false;
-}
+// Class as last written to QUEUE_CFG, so it follows class changes
+bool Bench::is_latency(int queue) const { return latency_now_[queue]; }
 
 int Bench::out_cols(const Job& job) const {
   const qld::Code& code = codes_[job.code_slot];

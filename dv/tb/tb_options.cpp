@@ -142,6 +142,26 @@ bool parse_range(const std::string& text, int& low, int& high) {
   return true;
 }
 
+// CYCLE:QUEUE:WEIGHT:CLASS, CLASS is bulk or latency
+bool parse_class_change(const std::string& text, std::vector<Options::ClassChange>& changes) {
+  const std::vector<std::string> items = split(text, ':');
+  long long cycle  = 0;
+  long long queue  = 0;
+  long long weight = 0;
+  if (items.size() != 4 || !to_long(items[0], cycle) || !to_long(items[1], queue) ||
+      !to_long(items[2], weight) || cycle < 1 || queue < 0 || queue >= MAX_QUEUES || weight < 1 ||
+      weight > 255 || (items[3] != "bulk" && items[3] != "latency")) {
+    return false;
+  }
+  Options::ClassChange change;
+  change.cycle   = static_cast<uint64_t>(cycle);
+  change.queue   = static_cast<int>(queue);
+  change.weight  = static_cast<int>(weight);
+  change.latency = items[3] == "latency";
+  changes.push_back(change);
+  return true;
+}
+
 // Options of the contract cases, kept in one block
 bool parse_contract_option(const std::string& name, const std::string& value, Options& options,
                            bool& ok) {
@@ -208,6 +228,8 @@ bool schedule_flag(const std::string& name, Options& options) {
     options.perf             = true;
   } else if (name == "--latency-tokens") {
     options.latency_tokens = true;
+  } else if (name == "--share-report") {
+    options.share_report = true;
   } else {
     return false;
   }
@@ -240,6 +262,20 @@ bool schedule_option(const std::string& name, const std::string& value, Options&
   } else if (name == "--share-min-weight") {
     ok = to_long(value, number) && number >= 1 && number <= 255;
     options.share_min_weight = static_cast<int>(number);
+  } else if (name == "--class-change") {
+    ok = parse_class_change(value, options.class_changes);
+  } else if (name == "--share-classes") {
+    ok                      = value == "bulk" || value == "all";
+    options.share_bulk_only = value == "bulk";
+  } else if (name == "--share-limit") {
+    std::vector<int> limits;
+    ok = parse_int_list(value, limits) && limits.size() == 2 && limits[0] >= 0 &&
+         limits[0] <= 0xFFFF && limits[1] >= 0 && limits[1] <= 0xFFFF;
+    options.credit_limit = ok ? limits[0] : -1;
+    options.debt_limit   = ok ? limits[1] : -1;
+  } else if (name == "--share-grace") {
+    ok = to_long(value, number) && number >= 0 && number <= 0xFFFFF;
+    options.share_grace = static_cast<int>(number);
   } else {
     return false;
   }
@@ -361,7 +397,17 @@ void print_usage() {
       "                          job takes the highest context. Latency queues wait until\n"
       "                          SCHED_STATUS bit 0 reads 1\n"
       "  --share-min-weight W    share target asserted for queues of weight W and up, lighter\n"
-      "                          queues reported only (default 1)\n");
+      "                          queues reported only (default 1)\n"
+      "  --share-report          shares reported, not asserted\n"
+      "  --share-classes C       all (default) or bulk: share measured among bulk queues only\n"
+      "closed loop, class changes and share registers:\n"
+      "  --closed-loop [N]       each queue submits its next job N cycles (default 0) after the\n"
+      "                          status beat of its previous one, and a queue counts as backlogged\n"
+      "                          while it has a job outstanding or one still to submit\n"
+      "  --class-change C:Q:W:K  at cycle C of traffic, once queue Q holds jobs, write its\n"
+      "                          QUEUE_CFG with weight W and class K (bulk or latency), repeatable\n"
+      "  --share-limit C,D       SHARE_LIMIT register, credit limit C and debt limit D in slots\n"
+      "  --share-grace N         SHARE_GRACE register (cycles)\n");
 }
 
 bool parse_options(int argc, char** argv, Options& options, std::string& error) {
@@ -409,6 +455,18 @@ bool parse_options(int argc, char** argv, Options& options, std::string& error) 
       continue;
     }
     if (schedule_flag(name, options)) continue;
+    if (name == "--closed-loop") {
+      long long turnaround = 0;
+      if (i + 1 < argc && to_long(argv[i + 1], turnaround)) {
+        ++i;
+        if (turnaround < 0 || turnaround > 1000000) {
+          error = "bad value '" + std::string(argv[i]) + "' for --closed-loop";
+          return false;
+        }
+      }
+      options.closed_loop = static_cast<int>(turnaround);
+      continue;
+    }
     if (name == "--help" || name == "-h") {
       print_usage();
       std::exit(0);
@@ -627,6 +685,32 @@ bool parse_options(int argc, char** argv, Options& options, std::string& error) 
       return false;
     }
     options.reserve = 0;
+  }
+  if (options.closed_loop >= 0 && (options.latency_gap_max > 0 || options.full_queue >= 0)) {
+    error = "--closed-loop does not mix with --latency-gap or --full-queue";
+    return false;
+  }
+  if (!options.class_changes.empty()) {
+    for (const Options::ClassChange& change : options.class_changes) {
+      if (change.queue >= options.queues) {
+        error = "--class-change names queue " + std::to_string(change.queue) + ", not in use";
+        return false;
+      }
+    }
+    if (!options.reset_at.empty() || options.reserve_toggle > 0 || options.disabled_queue >= 0 ||
+        options.latency_gap_max > 0 || options.latency_tokens) {
+      error = "--class-change does not mix with --reset-at, --reserve-toggle, --disabled-queue, "
+              "--latency-gap or --latency-tokens";
+      return false;
+    }
+    std::stable_sort(options.class_changes.begin(), options.class_changes.end(),
+                     [](const Options::ClassChange& a, const Options::ClassChange& b) {
+                       return a.cycle < b.cycle;
+                     });
+  }
+  if (options.share_bulk_only && options.share_window == 0) {
+    error = "--share-classes needs --share-window";
+    return false;
   }
   if (options.error_free) options.rber = 0.0;
   return true;

@@ -44,10 +44,12 @@ void Bench::request_snapshot() {
   capture.done  = [this](const ApbResult& result) {
     snapshot_error_               = snapshot_error_ || result.error || result.waits != 0;
     pending_snapshot_.cycle        = result.cycle;
-    pending_snapshot_.sure_all     = sure_all_;
-    pending_snapshot_.possible_any = possible_any_;
+    pending_snapshot_.sure_all       = sure_all_;
+    pending_snapshot_.possible_any   = possible_any_;
+    pending_snapshot_.config_changed = config_changed_;
     sure_all_.fill(true);
     possible_any_.fill(false);
+    config_changed_ = change_busy_;
     if (snapshots_ > 0) trace_window(watch_window_, result.cycle);
     trace_queue_.fill(QueueTrace{});
     watch_rounds_ = 0;
@@ -79,6 +81,21 @@ void Bench::request_snapshot() {
       held_missing_ = held_missing_ || result.error;
     };
     background_.push_back(std::move(held));
+  }
+  {
+    // The credit identity needs PERF_FORGIVEN. Without it the identity check
+    // fails, and the other counters are still measured with 0 forgiven.
+    BackgroundAccess forgiven;
+    forgiven.addr = REG_PERF_FORGIVEN;
+    forgiven.done = [this](const ApbResult& result) {
+      snapshot_error_            = snapshot_error_ || result.waits != 0;
+      pending_snapshot_.forgiven = result.error ? 0 : result.rdata;
+      if (result.error && !forgiven_missing_) {
+        fail(nullptr, "PERF_FORGIVEN (0x0828) answers PSLVERR, credit identity checked with 0");
+      }
+      forgiven_missing_ = forgiven_missing_ || result.error;
+    };
+    background_.push_back(std::move(forgiven));
   }
   for (int q = 0; q < build_.num_queues; ++q) {
     BackgroundAccess charged;
@@ -140,22 +157,29 @@ void Bench::snapshot_done(const Snapshot& taken) {
     return;
   }
 
-  // Credit conservation holds within one snapshot. Sums wrap like the registers.
+  // Credit conservation holds within one snapshot: granted equals charged plus
+  // forfeited less forgiven plus the deficits. Sums wrap like the registers.
   uint32_t charged_sum = 0;
   uint32_t deficit_sum = 0;
   for (int q = 0; q < build_.num_queues; ++q) {
     charged_sum += snapshot.charged[q];
     deficit_sum += static_cast<uint32_t>(snapshot.deficit[q]);
   }
-  const uint32_t granted = snapshot.perf[GRANTED];
-  const uint32_t forfeit = snapshot.perf[FORFEIT];
-  if (granted != charged_sum + forfeit + deficit_sum) {
-    char text[200];
+  const uint32_t granted  = snapshot.perf[GRANTED];
+  const uint32_t forfeit  = snapshot.perf[FORFEIT];
+  const uint32_t forgiven = snapshot.forgiven;
+  const uint32_t balance  = charged_sum + forfeit - forgiven + deficit_sum;
+  if (granted != balance) {
+    char text[240];
     std::snprintf(text, sizeof text,
-                  "credit not conserved: granted %u, charged %u + forfeited %u + deficits %d = %u",
-                  granted, charged_sum, forfeit, static_cast<int32_t>(deficit_sum),
-                  charged_sum + forfeit + deficit_sum);
+                  "credit not conserved: granted %u, charged %u + forfeited %u - forgiven %u + "
+                  "deficits %d = %u",
+                  granted, charged_sum, forfeit, forgiven, static_cast<int32_t>(deficit_sum),
+                  balance);
     fail(nullptr, text);
+  }
+  if (snapshots_ > 0 && last_snapshot_.valid && forgiven < last_snapshot_.forgiven) {
+    fail(nullptr, "PERF_FORGIVEN fell between snapshots");
   }
 
   // Counters against each other and against the cycles seen here
@@ -199,11 +223,15 @@ void Bench::snapshot_done(const Snapshot& taken) {
 // -----------------------------------------------------------------------------
 // A queue is surely backlogged while it has a descriptor waiting, and surely
 // not while it has no job outstanding. A window is measured only when every
-// queue is one or the other throughout.
+// queue is one or the other throughout. In a closed loop a queue empties at
+// every job end, so there it counts as backlogged while it has a job
+// outstanding or one still to submit.
 void Bench::track_backlog() {
+  const bool closed = options_.closed_loop >= 0;
   for (int q = 0; q < MAX_QUEUES; ++q) {
-    const bool used = q < options_.queues;
-    sure_all_[q]    = sure_all_[q] && used && waiting_[q] > 0;
+    const bool used   = q < options_.queues;
+    const bool demand = waiting_[q] > 0 || (closed && (outstanding_[q] > 0 || !pending_[q].empty()));
+    sure_all_[q]     = sure_all_[q] && used && demand;
     possible_any_[q] = possible_any_[q] || (used && outstanding_[q] > 0);
   }
 }
@@ -215,6 +243,7 @@ void Bench::close_window(const Snapshot& from, const Snapshot& to) {
   window.occ2     = to.perf[OCC2] - from.perf[OCC2];
   window.occ2_iss = to.perf[OCC2_ISS] - from.perf[OCC2_ISS];
   window.held     = to.held - from.held;
+  window.changed  = to.config_changed;
   double weight_sum = 0.0;
   for (int q = 0; q < build_.num_queues; ++q) {
     const uint32_t charged = to.charged[q] - from.charged[q];
@@ -224,18 +253,22 @@ void Bench::close_window(const Snapshot& from, const Snapshot& to) {
                     charged, q);
       fail(nullptr, text);
     }
-    if (to.possible_any[q] && !to.sure_all[q]) window.mixed = true;
-    window.backlogged[q]    = to.sure_all[q];
+    if (q < options_.queues && is_latency(q)) window.latency_slots += charged;
     window.cells[q].charged = charged;
+
+    // with the share taken among bulk queues, latency queues stay out of it
+    if (options_.share_bulk_only && q < options_.queues && is_latency(q)) continue;
+    if (to.possible_any[q] && !to.sure_all[q]) window.mixed = true;
+    window.backlogged[q] = to.sure_all[q];
     if (window.backlogged[q]) {
       window.slots += charged;
-      weight_sum += options_.weights[q];
+      weight_sum += weight_now_[q];
     }
   }
   for (int q = 0; q < build_.num_queues; ++q) {
     if (!window.backlogged[q] || window.slots == 0) continue;
     window.cells[q].share = static_cast<double>(window.cells[q].charged) / window.slots;
-    window.cells[q].owed  = options_.weights[q] / weight_sum;
+    window.cells[q].owed  = weight_now_[q] / weight_sum;
   }
   windows_.push_back(window);
 }
@@ -249,6 +282,14 @@ void Bench::report_share() {
               "qld_sim: charged slots against its weight share, as the error in percent, with\n"
               "qld_sim: the issue rate while two or more contexts are occupied and the held passes\n",
               static_cast<unsigned long long>(options_.share_window));
+  if (options_.share_bulk_only) {
+    std::printf("qld_sim: shares are taken among the bulk queues only, latency queues are left "
+                "out of the backlog and the weight sum\n");
+  }
+  if (options_.closed_loop >= 0) {
+    std::printf("qld_sim: closed loop, a queue counts as backlogged while it has a job "
+                "outstanding or one still to submit\n");
+  }
   std::string line = "qld_sim: window      start  cycles   slots   iss2  held";
   for (int q = 0; q < options_.queues; ++q) {
     char cell[16];
@@ -299,10 +340,11 @@ void Bench::report_share() {
       std::snprintf(head, sizeof head, "      - %5u", window.held);
     }
     line += head;
-    if (short_window || window.mixed || backlogged < 2 || window.slots == 0) {
-      line += short_window   ? "  short, not measured"
-              : window.mixed ? "  backlog changed, not measured"
-                             : "  under two queues backlogged";
+    if (short_window || window.changed || window.mixed || backlogged < 2 || window.slots == 0) {
+      line += short_window     ? "  short, not measured"
+              : window.changed ? "  queue class or weight changed, not measured"
+              : window.mixed   ? "  backlog changed, not measured"
+                               : "  under two queues backlogged";
       std::printf("%s\n", line.c_str());
       continue;
     }
@@ -369,10 +411,72 @@ void Bench::report_share() {
   const bool met = worst <= 100.0 * TARGET_SHARE;
   std::snprintf(text, sizeof text,
                 "target share(%s): measured worst %.1f%% (queue %d, weight %d, window %d, %d "
-                "windows%s), target %.0f%%, %s",
+                "windows%s%s), target %.0f%%, %s",
                 options_.name.c_str(), worst, worst_q, options_.weights[worst_q], worst_w, measured,
-                options_.share_min_weight > 1 ? ", heavier queues" : "", 100.0 * TARGET_SHARE,
-                verdict(met));
+                options_.share_min_weight > 1 ? ", heavier queues" : "",
+                options_.share_bulk_only ? ", bulk queues" : "", 100.0 * TARGET_SHARE,
+                options_.share_report ? (met ? "met, reported only" : "outside, reported only")
+                                      : verdict(met));
+  if (options_.share_report) {
+    std::printf("%s\n", text);
+  } else {
+    target_line(text, met);
+  }
+}
+
+// Latency-class slots of each full window against what the bucket allows:
+// its refill over the window, its depth, and the debt of one latency job of
+// capped passes
+void Bench::report_latency_slots() {
+  if (options_.share_window == 0 || options_.latency_queues.empty()) return;
+  const double rate  = std::max(options_.bucket_rate, 0) / 256.0;
+  const double depth = std::max(options_.bucket_depth, 0);
+  // every queue that is latency class at some time of the run
+  std::array<bool, MAX_QUEUES> latency{};
+  for (int q : options_.latency_queues) latency[q] = true;
+  for (const Options::ClassChange& change : options_.class_changes) {
+    latency[change.queue] = latency[change.queue] || change.latency;
+  }
+  int job_slots = 0;
+  for (int q = 0; q < options_.queues; ++q) {
+    if (!latency[q]) continue;
+    for (int slots : code_slots_) job_slots = std::max(job_slots, (queue_cap(q) + 1) * slots);
+  }
+  int rated       = 0;
+  int worst_w     = -1;
+  double worst    = -1.0;
+  double worst_at = 0.0;
+  uint32_t worst_slots = 0;
+  std::string line = "qld_sim: latency-class slots per window against the bucket allowance:";
+  for (size_t w = 0; w < windows_.size(); ++w) {
+    const ShareWindow& window = windows_[w];
+    if (window.cycles + SNAPSHOT_SLACK < options_.share_window || window.changed) continue;
+    const double allowance = rate * static_cast<double>(window.cycles) + depth + job_slots;
+    const double used      = window.latency_slots / allowance;
+    char cell[48];
+    std::snprintf(cell, sizeof cell, " w%zu %u/%.0f", w, window.latency_slots, allowance);
+    line += cell;
+    ++rated;
+    if (used > worst) {
+      worst       = used;
+      worst_w     = static_cast<int>(w);
+      worst_at    = allowance;
+      worst_slots = window.latency_slots;
+    }
+  }
+  if (rated == 0) return;
+  uint32_t total = 0;
+  for (const ShareWindow& window : windows_) total += window.latency_slots;
+  if (total == 0) return;
+  std::printf("%s\n", line.c_str());
+  char text[240];
+  const bool met = worst <= 1.0;
+  std::snprintf(text, sizeof text,
+                "target latency-slots(%s): measured worst %u slots against an allowance of %.0f "
+                "(window %d, %d windows, rate %d/256, depth %.0f, one job %d), target at most the "
+                "allowance, %s",
+                options_.name.c_str(), worst_slots, worst_at, worst_w, rated,
+                std::max(options_.bucket_rate, 0), depth, job_slots, verdict(met));
   target_line(text, met);
 }
 
@@ -386,6 +490,14 @@ void Bench::report_waits() {
     char cell[24];
     std::snprintf(cell, sizeof cell, " q%d:%llu", q,
                   static_cast<unsigned long long>(longest_wait_[q]));
+    line += cell;
+  }
+  std::printf("%s\n", line.c_str());
+  line = "qld_sim: longest absence from a context per queue, cycles";
+  for (int q = 0; q < options_.queues; ++q) {
+    char cell[32];
+    std::snprintf(cell, sizeof cell, " q%d:%llu", q,
+                  static_cast<unsigned long long>(longest_absence_[q]));
     line += cell;
   }
   std::printf("%s\n", line.c_str());
@@ -448,6 +560,8 @@ void Bench::report_perf() {
               "issuing %u, two or more occupied %u issuing %u\n",
               delta[CYCLES], delta[ISSUE], 100.0 * ratio(delta[ISSUE], delta[CYCLES]), delta[OCC1],
               delta[OCC1_ISS], delta[OCC2], delta[OCC2_ISS]);
+  std::printf("qld_sim: %u held passes, %u slots forgiven\n", to.held - from.held,
+              to.forgiven - from.forgiven);
   if (extra > 0) {
     std::printf("qld_sim: %llu slots charged beyond whole passes (abandoned chased passes)\n",
                 static_cast<unsigned long long>(extra));

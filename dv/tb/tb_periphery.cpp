@@ -40,7 +40,9 @@ void Bench::check_periphery() {
                 {REG_ABORT_STATUS, 0, "ABORT_STATUS"},
                 {REG_STALL_PASSES, 0, "STALL_PASSES"},
                 {REG_LOAD_TIMEOUT, LOAD_TIMEOUT_RESET, "LOAD_TIMEOUT"},
-                {REG_QUANTUM, 64, "QUANTUM"},
+                {REG_QUANTUM, QUANTUM_RESET, "QUANTUM"},
+                {REG_SHARE_LIMIT, SHARE_LIMIT_RESET, "SHARE_LIMIT"},
+                {REG_SHARE_GRACE, SHARE_GRACE_RESET, "SHARE_GRACE"},
                 {REG_BUCKET_RATE, 0, "BUCKET_RATE"},
                 {REG_BUCKET_DEPTH, 0, "BUCKET_DEPTH"},
                 {REG_BUCKET_LEVEL, 0, "BUCKET_LEVEL"},
@@ -48,6 +50,7 @@ void Bench::check_periphery() {
                 {REG_SCHED_STATUS, 1, "SCHED_STATUS"},
                 {REG_PERF_CTRL, 0, "PERF_CTRL"},
                 {REG_PERF_HELD, 0, "PERF_HELD"},
+                {REG_PERF_FORGIVEN, 0, "PERF_FORGIVEN"},
                 {REG_CODE_CTRL + code1, 0, "CODE_CTRL of code slot 1"}};
   for (const auto& reg : resets) expect_reg(reg.addr, reg.value, reg.name);
   if (top_->irq_o) fail(nullptr, "irq_o high after reset");
@@ -56,6 +59,8 @@ void Bench::check_periphery() {
   const std::vector<Pattern> patterns = {
       {REG_QUANTUM, {0xFFFF, 0x5A5A, 0xA5A5, 0x0001}, "QUANTUM"},
       {REG_BUCKET_RATE, {0xFFFF, 0x5A5A, 0xA5A5, 0}, "BUCKET_RATE"},
+      {REG_SHARE_LIMIT, {0xFFFFFFFF, 0x5A5A5A5A, 0xA5A5A5A5, 0, SHARE_LIMIT_RESET}, "SHARE_LIMIT"},
+      {REG_SHARE_GRACE, {0xFFFFF, 0x5A5A5, 0xA5A5A, 0, SHARE_GRACE_RESET}, "SHARE_GRACE"},
       {REG_STALL_PASSES, {0xFF, 0x5A, 0xA5, 0}, "STALL_PASSES"},
       {REG_LOAD_TIMEOUT, {0xFFFFF, 0x5A5A5, 0xA5A5A, 1}, "LOAD_TIMEOUT"},
       {REG_IRQ_ENABLE, {ERR_ALL, 0x0A, 0x15, 0}, "IRQ_ENABLE"},
@@ -86,6 +91,7 @@ void Bench::check_periphery() {
     const char* name;
   } widths[] = {{REG_QUANTUM, 0xFFFF, "QUANTUM"},
                 {REG_BUCKET_RATE, 0xFFFF, "BUCKET_RATE"},
+                {REG_SHARE_GRACE, 0xFFFFF, "SHARE_GRACE"},
                 {REG_STALL_PASSES, 0xFF, "STALL_PASSES"},
                 {REG_LOAD_TIMEOUT, 0xFFFFF, "LOAD_TIMEOUT"},
                 {REG_IRQ_ENABLE, ERR_ALL, "IRQ_ENABLE"},
@@ -98,7 +104,8 @@ void Bench::check_periphery() {
     expect_reg(reg.addr, reg.value, reg.name);
     write_reg(reg.addr, reg.addr == REG_QUEUE_CFG ? QUEUE_CFG_RESET : 0);
   }
-  write_reg(REG_QUANTUM, 64);
+  write_reg(REG_QUANTUM, QUANTUM_RESET);
+  write_reg(REG_SHARE_GRACE, SHARE_GRACE_RESET);
 
   // reserve bit, its status follows at once while every context is free
   for (uint32_t value : {0xFFFFFFFEu, 0xFFFFFFFFu, 0u, 1u}) {
@@ -141,7 +148,8 @@ void Bench::check_periphery() {
   refuse(REG_CODE_SLOTS + code1, 10 | (5u << 16), 0xF, "CODE_SLOTS after a write of hold 5");
   const uint32_t strobed[] = {REG_QUANTUM,      REG_STALL_PASSES,      REG_LOAD_TIMEOUT,
                               REG_IRQ_ENABLE,   REG_QUEUE_CFG,         REG_LLR_TABLE,
-                              REG_BUCKET_DEPTH, REG_CODE_GEOM + code1, REG_CODE_CTRL + code1};
+                              REG_BUCKET_DEPTH, REG_CODE_GEOM + code1, REG_CODE_CTRL + code1,
+                              REG_SHARE_LIMIT,  REG_SHARE_GRACE};
   const uint32_t strobes[] = {0x0, 0x1, 0x7, 0xE};
   for (uint32_t addr : strobed) {
     for (uint32_t strb : strobes) refuse(addr, 0x00000101, strb, "register after a partial write");
@@ -170,7 +178,7 @@ void Bench::check_periphery() {
   expect_reg(REG_CODE_CTRL + code1, 0, "CODE_CTRL after disabling an idle slot");
 
   // unmapped and misaligned addresses read 0 with PSLVERR
-  for (uint32_t addr : {0x001Cu, 0x004Cu, 0x0048u, 0x0001u, 0x0022u, 0x0310u + CODE_REG_STRIDE,
+  for (uint32_t addr : {0x001Cu, 0x0050u, 0x082Cu, 0x0001u, 0x0022u, 0x0310u + CODE_REG_STRIDE,
                         REG_CODE_TABLE + SLOT_STRIDE * MAX_CODE_SLOTS,
                         REG_CODE_TABLE + SLOT_STRIDE * 3 + 4 * 5,
                         REG_CODE_TABLE + 2 * CODE_TABLE_STRIDE}) {
@@ -182,13 +190,14 @@ void Bench::check_periphery() {
       fail(nullptr, text);
     }
   }
-  write_reg(0x004C, 1, true);
+  write_reg(0x0050, 1, true);
   write_reg(0x0026, 1, true);
 
   // read-only registers refuse writes
   for (uint32_t addr : {REG_ID, REG_BUILD, REG_CTX_BUSY, REG_STRAY_COUNT, REG_BUCKET_LEVEL,
                         REG_SCHED_STATUS, REG_ABORT_STATUS, REG_QUEUE_LEVEL, REG_PERF_CYCLES,
-                        REG_PERF_HELD, REG_PERF_CHARGED, REG_QUEUE_DEFICIT}) {
+                        REG_PERF_HELD, REG_PERF_FORGIVEN, REG_PERF_CHARGED,
+                        REG_QUEUE_DEFICIT}) {
     refuse(addr, 0x00000001, 0xF, "read-only register after a write");
   }
 
@@ -234,6 +243,8 @@ void Bench::check_periphery() {
 
   // reset alone, with registers away from their reset values
   write_reg(REG_QUANTUM, 0x1234);
+  write_reg(REG_SHARE_LIMIT, 0x01230456);
+  write_reg(REG_SHARE_GRACE, 0x789);
   write_reg(REG_STALL_PASSES, 7);
   write_reg(REG_LOAD_TIMEOUT, 100);
   write_reg(REG_QUEUE_CFG, 0x0503);
