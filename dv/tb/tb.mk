@@ -449,6 +449,7 @@ TARGET_ARGS_share-latency-stream := --code r889.qct --rber 4e-3 --queues 4 --wei
 
 # Queue 1 made latency class and back, and the latency queue 4 made bulk,
 # each while the queue holds jobs. Windows with a change are not measured.
+# The CI test also programs SHARE_LIMIT and SHARE_GRACE away from reset.
 TARGET_NAMES += share-class-change
 TARGET_BIN_share-class-change  := $(OBJ)/qld_sim
 TARGET_ARGS_share-class-change := --code r889.qct --rber 4e-3 --queues 5 --weights 4,2,1,1,1 \
@@ -634,7 +635,8 @@ TOP_ARGS_share-class-change := --code r889_z64.qct --rber 4e-3 --queues 5 --weig
                                --latency-queues 4 --queue-jobs 48,24,24,12,12 --reserve 1 \
                                --bucket-rate 64 --bucket-depth 1024 \
                                --class-change 20000:1:2:latency --class-change 40000:4:1:bulk \
-                               --class-change 60000:1:3:bulk --share-window 20000 --share-report \
+                               --class-change 60000:1:3:bulk --share-limit 2048,1024 \
+                               --share-grace 4096 --share-window 20000 --share-report \
                                --assert-targets --name ci-class-change --seed 239
 
 # The reserve cleared and set again under four bulk SOFT3 jobs at cap 60, as
