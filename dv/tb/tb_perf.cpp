@@ -466,9 +466,20 @@ void Bench::report_latency_slots() {
   }
   if (rated == 0) return;
   uint32_t total = 0;
-  for (const ShareWindow& window : windows_) total += window.latency_slots;
+  uint64_t span  = 0;
+  for (const ShareWindow& window : windows_) {
+    total += window.latency_slots;
+    span += window.cycles;
+  }
   if (total == 0) return;
   std::printf("%s\n", line.c_str());
+
+  // The same over the whole run, reported only: the bucket's rate limits
+  // latency work over time only if this holds as well
+  std::printf("qld_sim: latency-class slots over the run %u against an allowance of %.0f (%llu "
+              "cycles), reported only\n",
+              total, rate * static_cast<double>(span) + depth + job_slots,
+              static_cast<unsigned long long>(span));
   char text[240];
   const bool met = worst <= 1.0;
   std::snprintf(text, sizeof text,
