@@ -787,11 +787,9 @@ sent, therefore holds none.
    first and the lower queue index first among equal weights, and the first
    B - 1 of them are entitled. No queue is entitled when B is 1. The tier
    holds the entitled queues that have a head waiting and hold no context.
-2. Displaced. A queue has ended from the time a job of the queue leaves its
-   context, at its decision or at any other end, to the next admission of
-   the queue that loads a job. At every bulk admission that loads a job,
-   every other bulk queue that has ended, has a head waiting and holds no
-   context becomes displaced. It stays displaced until it is admitted with a
+2. Displaced. At every bulk admission that loads a job, every other bulk
+   queue that has a head waiting, holds no context and has a positive
+   deficit becomes displaced. It stays displaced until it is admitted with a
    job that loads or is no longer backlogged. A queue that has a head
    waiting, holds no context and whose deficit has reached the upper credit
    limit of section 8.2 counts as displaced as well. The tier holds the
@@ -822,15 +820,16 @@ of their own queue as they were.
 
 As a result, an entitled queue whose job has ended takes the next free
 context, normally the one its job freed, and at least one bulk context
-always rotates among the other queues. A queue whose context went to another
-queue while it still had work goes first at the next free context, so each
+always rotates among the other queues. A queue that is owed credit and sees
+a context go to another queue goes first at a later free context, so each
 absence lasts about one turnover of the rotating contexts. A waiting queue
 gains credit until its deficit reaches the upper credit limit and is then
 admitted as displaced, so no queue waits without bound.
 
 The pick works on registers, so it sees its inputs a few cycles late. Heads,
 contexts, the displaced flags and the credit-limit condition are one cycle
-old. Eligibility and entitlement are formed in three registered stages from
+old, and the positive-deficit condition that marks a queue displaced is read
+from the deficit register of the same cycle. Eligibility and entitlement are formed in three registered stages from
 the backlog that qld_share registers, so a change of backlog reaches the
 tiers five cycles later and a change of weight or of the reserve bit four
 cycles later. The D term of each queue is refreshed once every NUM_QUEUES cycles, so
@@ -866,12 +865,17 @@ the deficit back within the limit.
 
 A queue that stops being backlogged keeps its deficit for a grace time set by
 SHARE_GRACE, and nothing happens if it is backlogged again within that time.
+While in its grace time the queue still counts in W and gains weight x
+QUANTUM in every round, as if it were backlogged, so a queue whose firmware
+submits each job only after the status of the previous one keeps its share.
 Once the grace time has passed, a positive deficit is forfeited, a negative
-one is forgiven, and the deficit becomes 0. The first idle cycle of a queue is
-the cycle after the one in which it stopped being backlogged. Grace is counted
-in steps of a free-running 64-cycle prescaler, so with G = ceil(SHARE_GRACE /
-64) the deficit is settled between 64 x G + 1 and 64 x G + 64 cycles after the
-first idle cycle, and in the first idle cycle when SHARE_GRACE is 0.
+one is forgiven, and the deficit becomes 0. The queue then gains nothing until
+it is backlogged again, and a queue that has never been backlogged since reset
+gains nothing. The first idle cycle of a queue is the cycle after the one in
+which it stopped being backlogged. Grace is counted in steps of a free-running
+64-cycle prescaler, so with G = ceil(SHARE_GRACE / 64) the deficit is settled
+between 64 x G + 2 and 64 x G + 65 cycles after the first idle cycle, and in
+the second idle cycle when SHARE_GRACE is 0.
 
 Forfeited credit and forgiven debt are counted in PERF_FORFEIT and
 PERF_FORGIVEN. Credit granted in rounds therefore always equals the slots

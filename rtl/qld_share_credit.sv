@@ -68,13 +68,14 @@ module qld_share_credit
   logic [           1:0][WSUM_W-1:0] weight_half;
   logic [    WSUM_W-1:0]             weight_sum;
   logic [    WSUM_W-1:0]             weight_sum_q;
+  logic [NUM_QUEUES-1:0]             graced;
   logic [    SPAN_W-1:0]             span_q;
   logic                              span_live_q;
 
   always_comb begin
     weight_term = '0;
     for (int q = 0; q < NUM_QUEUES; q++) begin
-      if (backlog_i[q]) begin
+      if (backlog_i[q] || graced[q]) begin
         weight_term[q] = WSUM_W'(queue_cfg_i[q].weight);
       end
     end
@@ -129,7 +130,7 @@ module qld_share_credit
       spent_q  <= round_next ? span_q : '0;
       round_q  <= round_next;
       for (int q = 0; q < NUM_QUEUES; q++) begin
-        gain_q[q] <= (round_next && backlog_next_i[q]) ? credit_i[q] : '0;
+        gain_q[q] <= (round_next && (backlog_next_i[q] || graced[q])) ? credit_i[q] : '0;
       end
     end
   end
@@ -140,12 +141,19 @@ module qld_share_credit
   // Grace
   // ---------------------------------------------------------------------------
   // Idle time is counted in steps of a free-running 64-cycle prescaler. A
-  // queue ends its grace once it has been idle for more than
-  // ceil(SHARE_GRACE / 64) steps, or at once when SHARE_GRACE is 0.
+  // queue's grace is due once it has been idle for more than
+  // ceil(SHARE_GRACE / 64) steps, or at once when SHARE_GRACE is 0, and the
+  // queue is settled in the next cycle. Until then it counts in W and gains
+  // in every round as if backlogged. A settled queue gains nothing until it
+  // is backlogged again. The due flag is registered so that a queue credited
+  // in a round is never settled in the cycle its credit lands.
   logic [ STEP_LOG2-1:0]              prescale_q;
   logic [   STEPS_W-1:0]              grace_steps_q;
   logic                               grace_zero_q;
   logic [NUM_QUEUES-1:0][STEPS_W-1:0] idle_steps_q;
+  logic [NUM_QUEUES-1:0]              due;
+  logic [NUM_QUEUES-1:0]              due_q;
+  logic [NUM_QUEUES-1:0]              settled_q;
   logic [NUM_QUEUES-1:0]              expire;
   logic                               step;
 
@@ -157,22 +165,32 @@ module qld_share_credit
       grace_steps_q <= STEPS_W'(({1'b0, GRACE_RESET} + (GRACE_W + 1)'(STEP_ROUND)) >> STEP_LOG2);
       grace_zero_q  <= (GRACE_RESET == '0);
       idle_steps_q  <= '0;
+      due_q         <= '0;
+      settled_q     <= '1;
     end else begin
       prescale_q <= prescale_q + 1'b1;
       grace_steps_q <= STEPS_W'(({1'b0, sched_cfg_i.grace} + (GRACE_W + 1)'(STEP_ROUND)) >> STEP_LOG2);
       grace_zero_q <= (sched_cfg_i.grace == '0);
+      due_q <= due;
       for (int q = 0; q < NUM_QUEUES; q++) begin
         if (backlog_i[q]) begin
           idle_steps_q[q] <= '0;
         end else if (step && !(&idle_steps_q[q])) begin
           idle_steps_q[q] <= idle_steps_q[q] + 1'b1;
         end
+        if (backlog_i[q]) begin
+          settled_q[q] <= 1'b0;
+        end else if (expire[q]) begin
+          settled_q[q] <= 1'b1;
+        end
       end
     end
   end
 
   for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_expire
-    assign expire[q] = !backlog_i[q] && (grace_zero_q || (idle_steps_q[q] > grace_steps_q));
+    assign due[q]    = !backlog_i[q] && (grace_zero_q || (idle_steps_q[q] > grace_steps_q));
+    assign expire[q] = due_q[q] && !backlog_i[q];
+    assign graced[q] = !backlog_i[q] && !settled_q[q] && !due[q] && !due_q[q];
   end
 
   // ---------------------------------------------------------------------------
@@ -396,6 +414,7 @@ module qld_share_credit
   logic [SHARE_LIMIT_W-1:0] debt_limit_q;
   logic                     debt_lowered;
   logic                     debt_lowered_q;
+  logic [   NUM_QUEUES-1:0] graced_q;
 
   assign debt_lowered = debt_lowered_q || (sched_cfg_i.debt_limit < debt_limit_q);
 
@@ -425,6 +444,7 @@ module qld_share_credit
       credit_limit_q    <= CREDIT_LIMIT_RESET;
       debt_limit_q      <= DEBT_LIMIT_RESET;
       debt_lowered_q    <= 1'b0;
+      graced_q          <= '0;
     end else begin
       exact_granted_q   <= exact_granted_q + step_granted;
       exact_forfeited_q <= exact_forfeited_q + step_forfeited;
@@ -432,6 +452,7 @@ module qld_share_credit
       credit_limit_q    <= sched_cfg_i.credit_limit;
       debt_limit_q      <= sched_cfg_i.debt_limit;
       debt_lowered_q    <= debt_lowered;
+      graced_q          <= graced;
     end
   end
 
@@ -440,7 +461,7 @@ module qld_share_credit
   `QLD_ASSERT(a_forgiven_total, forgiven_o == exact_forgiven_q)
   `QLD_ASSERT(a_round_spacing, round_q |=> !round_q)
   `QLD_ASSERT(a_credit_in_round, credited != '0 |-> round_q)
-  `QLD_ASSERT(a_credit_backlogged, (credited & ~backlog_i) == '0)
+  `QLD_ASSERT(a_credit_backlogged, (credited & ~(backlog_i | graced_q)) == '0)
   `QLD_ASSERT(a_expire_apart, (expire & credited) == '0)
   `QLD_ASSERT(a_span_covered, issued_q >= ISSUED_W'(spent_q))
   `QLD_ASSERT(a_credit_limit, sched_cfg_i.credit_limit != credit_limit_q || &within_credit)
@@ -450,6 +471,7 @@ module qld_share_credit
   `QLD_COVER(c_forgive_charge, |(forgive & ~expire))
   `QLD_COVER(c_grace_forgive, |(expire & settle_negative))
   `QLD_COVER(c_at_limit, |at_limit_q)
+  `QLD_COVER(c_grace_credit, |(credited & ~backlog_i))
 `endif
 
 endmodule
