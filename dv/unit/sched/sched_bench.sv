@@ -66,7 +66,6 @@ module sched_bench
   // Admission tiers: eligibility 4 x B x weight >= F4 x Wb, the credit limit
   // of a waiting queue, and the code size below which a bulk pass never holds
   localparam int F4 = 4;
-  localparam int CREDIT_LIMIT = 1024;
   localparam int NO_TIER = 4;
 
   // The credit table of qld_share refreshes one queue a cycle from its reset
@@ -367,6 +366,8 @@ module sched_bench
   longint     ref_spent_q;
   int         ref_prescale_q;
   int         ref_idle_steps_q     [NUM_QUEUES];
+  bit         ref_due_q            [NUM_QUEUES];
+  bit         ref_settled_q        [NUM_QUEUES];
   longint     ref_charged          [NUM_QUEUES];
   bit         ref_ev_issue;
   int         ref_ev_queue;
@@ -435,12 +436,12 @@ module sched_bench
   bit         void_pending         [   NUM_CTX];
 
   // Tier reference: flags as the rules define them, histories for the pick
-  bit         ref_ended            [NUM_QUEUES];
-  bit         ref_displaced        [NUM_QUEUES];
-  bit         ref_holding          [   NUM_CTX];
+  bit         ref_displaced_any    [NUM_QUEUES];
+  bit         ref_displaced_all    [NUM_QUEUES];
   int         load_admit_queue;
   bit         hist_entitled        [   HISTORY] [NUM_QUEUES];
-  bit         hist_displaced       [   HISTORY] [NUM_QUEUES];
+  bit         hist_displaced_any   [   HISTORY] [NUM_QUEUES];
+  bit         hist_displaced_all   [   HISTORY] [NUM_QUEUES];
   bit         hist_idle            [   HISTORY];
   bit         hist_hold_code       [   HISTORY];
   int         seen_tier            [         4];
@@ -621,52 +622,55 @@ module sched_bench
   // ---------------------------------------------------------------------------
   // Best and worst tier of a bulk queue over the register ages the pick of
   // the admission seen now may use: heads, contexts and displaced flags two
-  // cycles back, the credit limit three or four, entitlement two to nine
+  // cycles back, the credit limit three or four, entitlement two to nine. The
+  // displaced flag is followed twice, with a queue owed credit at any and at
+  // every deficit age of one to three, so both bound the flag of the RTL.
   function automatic void tier_range(int q, output int best, output int worst);
     int old2;
     int t;
     bit holds;
     bit limit;
+    bit displaced;
     old2  = (cycle + HISTORY - 2) % HISTORY;
     holds = hist_held_count[old2][q] != 0;
     best  = NO_TIER;
     worst = 0;
     for (int age_e = 2; age_e <= 9; age_e++) begin
       for (int age_l = 3; age_l <= 4; age_l++) begin
-        limit = ref_deficit_hist[(cycle+HISTORY-age_l)%HISTORY][q] >= CREDIT_LIMIT;
-        if (hist_entitled[(cycle+HISTORY-age_e)%HISTORY][q] && !holds) t = 1;
-        else if (hist_displaced[old2][q] || (limit && !holds)) t = 2;
-        else t = 3;
-        best  = (t < best) ? t : best;
-        worst = (t > worst) ? t : worst;
+        for (int any = 0; any < 2; any++) begin
+          limit = ref_deficit_hist[(cycle+HISTORY-age_l)%HISTORY][q] >= CREDIT_LIMIT;
+          displaced = any ? hist_displaced_any[old2][q] : hist_displaced_all[old2][q];
+          if (hist_entitled[(cycle+HISTORY-age_e)%HISTORY][q] && !holds) t = 1;
+          else if (displaced || (limit && !holds)) t = 2;
+          else t = 3;
+          best  = (t < best) ? t : best;
+          worst = (t > worst) ? t : worst;
+        end
       end
     end
   endfunction
 
-  // Entitlement, ended and displaced flags as the rules state them. Heads are
-  // those driven for this cycle, and the admission is the one seen now.
+  // Entitlement and displaced flags as the rules state them. Heads are those
+  // driven for this cycle, and the admission is the one seen now.
   task automatic track_tiers(int h);
     int bulk_ctx;
     int sum;
     int taken;
     bit holds          [NUM_QUEUES];
-    bit ended_now      [NUM_QUEUES];
+    bit owed_any;
+    bit owed_all;
+    bit owed;
     bit backlogged     [NUM_QUEUES];
     bit eligible       [NUM_QUEUES];
     bit holding;
     bit admitted;
     bit bulk_admission;
 
-    for (int q = 0; q < NUM_QUEUES; q++) begin
-      holds[q]     = 1'b0;
-      ended_now[q] = 1'b0;
-    end
+    for (int q = 0; q < NUM_QUEUES; q++) holds[q] = 1'b0;
     for (int c = 0; c < NUM_CTX; c++) begin
       holding = ctx_info[c].state == CTX_LOADING || ctx_info[c].state == CTX_READY
           || ctx_info[c].state == CTX_DECODING;
       if (holding) holds[int'(ctx_info[c].queue)] = 1'b1;
-      if (ref_holding[c] && !holding) ended_now[int'(ctx_info[c].queue)] = 1'b1;
-      ref_holding[c] = holding;
     end
     for (int q = 0; q < NUM_QUEUES; q++) backlogged[q] = head_valid[q] || holds[q];
 
@@ -694,12 +698,22 @@ module sched_bench
     // Flags held in this cycle, then their change at its end
     bulk_admission = load_admit_queue >= 0 && !is_latency(load_admit_queue);
     for (int q = 0; q < NUM_QUEUES; q++) begin
-      hist_displaced[h][q] = ref_displaced[q];
+      hist_displaced_any[h][q] = ref_displaced_any[q];
+      hist_displaced_all[h][q] = ref_displaced_all[q];
       admitted = (load_admit_queue == q);
-      ref_displaced[q] = (ref_displaced[q] && backlogged[q] && !admitted)
-          || (bulk_admission && !admitted && !is_latency(q) && ref_ended[q] && head_valid[q] &&
+      owed_any = 1'b0;
+      owed_all = 1'b1;
+      for (int age = 1; age <= 3; age++) begin
+        owed = ref_deficit_hist[(cycle+HISTORY-age)%HISTORY][q] > 0;
+        owed_any |= owed;
+        owed_all &= owed;
+      end
+      ref_displaced_any[q] = (ref_displaced_any[q] && backlogged[q] && !admitted)
+          || (bulk_admission && !admitted && !is_latency(q) && owed_any && head_valid[q] &&
           !holds[q]);
-      ref_ended[q] = ended_now[q] || (ref_ended[q] && !admitted);
+      ref_displaced_all[q] = (ref_displaced_all[q] && backlogged[q] && !admitted)
+          || (bulk_admission && !admitted && !is_latency(q) && owed_all && head_valid[q] &&
+          !holds[q]);
     end
     load_admit_queue = -1;
   endtask
@@ -740,6 +754,8 @@ module sched_bench
       ref_backlog_q[q]    = 1'b0;
       ref_gain_q[q]       = 0;
       ref_idle_steps_q[q] = 0;
+      ref_due_q[q]        = 1'b0;
+      ref_settled_q[q]    = 1'b1;
       ref_charged[q]      = 0;
     end
     for (int c = 0; c < NUM_CTX; c++) begin
@@ -765,16 +781,16 @@ module sched_bench
     pop_queue = -1;
     for (int c = 0; c < NUM_CTX; c++) void_pending[c] = 1'b0;
     for (int q = 0; q < NUM_QUEUES; q++) begin
-      ref_ended[q]     = 1'b0;
-      ref_displaced[q] = 1'b0;
+      ref_displaced_any[q] = 1'b0;
+      ref_displaced_all[q] = 1'b0;
     end
-    for (int c = 0; c < NUM_CTX; c++) ref_holding[c] = 1'b0;
     for (int i = 0; i < HISTORY; i++) begin
       hist_idle[i]      = 1'b0;
       hist_hold_code[i] = 1'b0;
       for (int q = 0; q < NUM_QUEUES; q++) begin
         hist_entitled[i][q]  = 1'b0;
-        hist_displaced[i][q] = 1'b0;
+        hist_displaced_any[i][q] = 1'b0;
+        hist_displaced_all[i][q] = 1'b0;
       end
     end
     for (int k = 0; k < 4; k++) seen_tier[k] = 0;
@@ -1065,7 +1081,7 @@ module sched_bench
       tier_range(popped, popped_best, popped_worst);
       if (admit_valid && popped_best == popped_worst) begin
         seen_tier[popped_best]++;
-        seen_tier[0] += (popped_best == 2 && !hist_displaced[old2][popped]);
+        seen_tier[0] += (popped_best == 2 && !hist_displaced_any[old2][popped]);
       end
       for (int q = 0; q < NUM_QUEUES; q++) begin
         if (q == popped || !hist_bulk_ready[old2][q]) continue;
@@ -1818,6 +1834,8 @@ module sched_bench
   task automatic check_accounting(int h);
     bit     backlog        [NUM_QUEUES];
     bit     expire         [NUM_QUEUES];
+    bit     due            [NUM_QUEUES];
+    bit     graced         [NUM_QUEUES];
     bit     charge;
     bit     round_next;
     longint settled;
@@ -1907,12 +1925,15 @@ module sched_bench
 
     // Rounds, limits and grace, with the registers of qld_share. A round is
     // due once QUANTUM x W slots have issued, W and its product being
-    // registered one after the other. Idle time counts in 64-cycle steps.
+    // registered one after the other. Idle time counts in 64-cycle steps, and
+    // a queue within its grace is credited as if backlogged.
     round_next = ref_span_live_q && !ref_round_q && ref_issued_q >= ref_span_q;
     seen_round += round_next;
     for (int q = 0; q < NUM_QUEUES; q++) begin
-      expire[q] = !ref_backlog_q[q] && (GRACE == 0 ||
-                                        ref_idle_steps_q[q] > (GRACE + GRACE_STEP - 1) / GRACE_STEP);
+      due[q] = !ref_backlog_q[q] && (GRACE == 0 ||
+                                     ref_idle_steps_q[q] > (GRACE + GRACE_STEP - 1) / GRACE_STEP);
+      expire[q] = ref_due_q[q] && !ref_backlog_q[q];
+      graced[q] = !ref_backlog_q[q] && !ref_settled_q[q] && !due[q] && !ref_due_q[q];
       charge = ref_ev_issue && ref_ev_queue == q;
       settled = ref_deficit[q] + ref_gain_q[q] - charge;
       ref_granted += ref_gain_q[q];
@@ -1936,13 +1957,19 @@ module sched_bench
     end
     weight_sum = 0;
     for (int q = 0; q < NUM_QUEUES; q++) begin
-      if (ref_backlog_q[q]) weight_sum += weights[q];
+      if (ref_backlog_q[q] || graced[q]) weight_sum += weights[q];
       if (ref_backlog_q[q]) begin
         ref_idle_steps_q[q] = 0;
       end else if (ref_prescale_q == GRACE_STEP - 1) begin
         ref_idle_steps_q[q]++;
       end
-      ref_gain_q[q] = (round_next && backlog[q]) ? credit(q) : 0;
+      ref_gain_q[q] = (round_next && (backlog[q] || graced[q])) ? credit(q) : 0;
+      if (ref_backlog_q[q]) begin
+        ref_settled_q[q] = 1'b0;
+      end else if (expire[q]) begin
+        ref_settled_q[q] = 1'b1;
+      end
+      ref_due_q[q] = due[q];
       ref_backlog_q[q] = backlog[q];
       ref_deficit_hist[h][q] = int'(ref_deficit[q]);
     end
