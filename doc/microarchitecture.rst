@@ -411,7 +411,14 @@ has failed and its job has ended.
 Grace is counted with one free-running 6-bit prescaler and a 15-bit count of
 idle steps per queue, cleared while the queue is backlogged. SHARE_GRACE is
 turned into a number of steps, ceil(SHARE_GRACE / 64), and registered. A queue
-is settled once its count passes that number, or at once when SHARE_GRACE is 0.
+is due once its count passes that number, or at once when SHARE_GRACE is 0,
+and the due flag is registered, so the queue is settled one cycle later. A
+settled flag per queue, set at reset and at every settle and cleared while the
+queue is backlogged, marks the queues that are out of their grace. An idle
+queue that is neither settled nor due counts in W and gains in rounds like a
+backlogged one, and because the due flag is registered, a queue credited in a
+round is never settled in the cycle in which its credit lands
+(a_expire_apart).
 
 5.2 Credit Totals
 -----------------
@@ -489,15 +496,12 @@ keep alternating through S.
 5.4 Admission Keys
 ------------------
 
-A queue without a context falls behind for a whole job, so admission first
-keeps every backlogged queue in a context where the bulk contexts suffice. A
-queue that holds no context ranks ahead of every queue that holds one, and
-within each group the key counts the job to be admitted and the contexts
-already held at 1,024 slots each and divides by the weight, as section 8.1 of
-the interface specification defines it. The job term makes a heavy queue whose
-job has ended outrank a light waiting queue owed the same, and the 1,024-slot
-cap of the waiting credit brings the key of a waiting queue up to 0, so it
-outranks every queue owed less and its wait stays bounded.
+Within each admission tier a queue that holds no context ranks ahead of every
+queue that holds one, and within each group the key counts the job to be
+admitted and the contexts already held at 1,024 slots each and divides by the
+weight, as section 8.1 of the interface specification defines it. The job
+term makes a heavy queue whose job has ended outrank a light waiting queue
+owed the same.
 
 The quotient uses a constant table of round(65,536 / w) for every weight and
 the queue counter of the credit table. In the cycle a queue is selected, its
@@ -534,6 +538,17 @@ table of qld_sched.
           sense request is registered for the next cycle
    3, 4   No pick, until the admission shows in the keys and the free flags
    =====  ==================================================================
+
+The bulk heads of cycle 0 are masked to the first non-empty tier. Entitlement
+takes three registered stages: the summed weight Wb of the backlogged bulk
+queues with a 16 x 16 matrix of weight comparisons, then eligibility (B x
+weight >= Wb, formed as 4 x B x weight >= F4 x Wb with F4 = 4), then the
+count of eligible queues ranked ahead of each queue against B - 1. One
+register per queue holds the displaced flag. It is set at a bulk admission
+that loads a job for every other bulk queue with a head waiting, no context
+and a positive deficit (owed_i from qld_share), and cleared by the queue's own
+admission or by the end of its backlog. A waiting queue with at_limit_i set
+joins the displaced tier without the flag.
 
 A pick also waits while the sense request of the previous admission is held
 by sreq_ready_i. A head with a reason, or one whose queue is aborted in the
