@@ -49,7 +49,10 @@ module tb_intake;
     int total_passed;
     int total_failed;
 
+    // The counts are read a cycle after the last done bit, because the ports
+    // of a bench can settle after that bit in the same time step
     wait (&done);
+    @(posedge clk);
     total_passed = 0;
     total_failed = 0;
     for (int i = 0; i < int'(BUILDS); i++) begin

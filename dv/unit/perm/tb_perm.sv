@@ -80,6 +80,9 @@ module tb_perm;
         $display("perm: timeout");
       end
     join_any
+    // The counts are read a cycle after the last done bit, because the ports
+    // of a bench can settle after that bit in the same time step
+    @(posedge clk);
 
     total_passed = 0;
     total_failed = (&done) ? 0 : 1;

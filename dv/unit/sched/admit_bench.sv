@@ -49,6 +49,7 @@ module admit_bench
   logic                                        reserve_effect;
   ctx_info_t  [   NUM_CTX-1:0]                 ctx_info;
   logic       [NUM_QUEUES-1:0]                 backlog;
+  logic       [NUM_QUEUES-1:0]                 owed_in;
   logic       [NUM_QUEUES-1:0]                 at_limit;
   logic       [NUM_QUEUES-1:0][NUM_QUEUES-1:0] queue_ahead;
   logic       [   QUEUE_W-1:0]                 adm_last;
@@ -81,6 +82,7 @@ module admit_bench
       .reserve_effect_o(reserve_effect),
       .ctx_info_i      (ctx_info),
       .backlog_i       (backlog),
+      .owed_i          (owed_in),
       .at_limit_i      (at_limit),
       .queue_ahead_i   (queue_ahead),
       .adm_last_o      (adm_last),
@@ -117,6 +119,7 @@ module admit_bench
   int passed;
   int failed;
   int seen_tier[4];
+  int seen_unowed;
 
   function automatic void check(bit ok, string what);
     if (ok) begin
@@ -140,11 +143,10 @@ module admit_bench
   int         heads        [NUM_QUEUES];
   int         weight       [NUM_QUEUES];
   bit         latency      [NUM_QUEUES];
+  bit         owed         [NUM_QUEUES];
   bit         limit        [NUM_QUEUES];
   int         key          [NUM_QUEUES];
-  bit         ref_ended    [NUM_QUEUES];
   bit         ref_displaced[NUM_QUEUES];
-  bit         ref_holding  [   NUM_CTX];
   int         seen_queue;
   int         seen_ctx;
   int         pend_queue;
@@ -251,6 +253,7 @@ module admit_bench
       queue_cfg[q].enable  = 1'b1;
       queue_cfg[q].latency = latency[q];
       queue_cfg[q].weight  = 8'(weight[q]);
+      owed_in[q]           = owed[q];
       at_limit[q]          = limit[q];
       backlog[q]           = backlogged[q];
       for (int y = 0; y < NUM_QUEUES; y++) begin
@@ -271,9 +274,7 @@ module admit_bench
   task automatic step();
     int popped;
     bit bulk_admission;
-    bit now_holding;
-    bit ended_now[NUM_QUEUES];
-    bit was_displaced;
+    bit passed_over;
 
     // Admission of the last cycle takes effect
     if (pend_queue >= 0) begin
@@ -306,20 +307,14 @@ module admit_bench
       pend_ctx   = int'(admit_ctx);
     end
 
-    // Flags change at the end of the cycle
-    for (int q = 0; q < NUM_QUEUES; q++) ended_now[q] = 1'b0;
-    for (int c = 0; c < NUM_CTX; c++) begin
-      now_holding = holding(c);
-      if (ref_holding[c] && !now_holding && owner[c] >= 0) ended_now[owner[c]] = 1'b1;
-      ref_holding[c] = now_holding;
-    end
+    // Flags change at the end of the cycle. A bulk admission marks every
+    // other bulk queue that waits with no context and is owed credit.
     bulk_admission = popped >= 0 && !latency[popped];
     for (int q = 0; q < NUM_QUEUES; q++) begin
-      was_displaced = ref_displaced[q];
-      ref_displaced[q] = (was_displaced && backlogged[q] && popped != q)
-          || (bulk_admission && popped != q && !latency[q] && ref_ended[q] && heads[q] != 0
-              && !holds[q]);
-      ref_ended[q] = ended_now[q] || (ref_ended[q] && popped != q);
+      passed_over = bulk_admission && popped != q && !latency[q] && heads[q] != 0 && !holds[q];
+      if (passed_over && !owed[q]) seen_unowed++;
+      ref_displaced[q] = (ref_displaced[q] && backlogged[q] && popped != q)
+          || (passed_over && owed[q]);
     end
   endtask
 
@@ -375,6 +370,7 @@ module admit_bench
       heads[q]   = 0;
       weight[q]  = 1;
       latency[q] = 1'b0;
+      owed[q]    = 1'b0;
       limit[q]   = 1'b0;
       key[q]     = 0;
     end
@@ -388,11 +384,7 @@ module admit_bench
     wait_cycles(2);
     pend_queue   = -1;
     free_request = -1;
-    for (int q = 0; q < NUM_QUEUES; q++) begin
-      ref_ended[q]     = 1'b0;
-      ref_displaced[q] = 1'b0;
-    end
-    for (int c = 0; c < NUM_CTX; c++) ref_holding[c] = 1'b0;
+    for (int q = 0; q < NUM_QUEUES; q++) ref_displaced[q] = 1'b0;
     wait_cycles(1);
     case_reset = 1'b0;
     wait_cycles(2);
@@ -403,10 +395,7 @@ module admit_bench
     case_reset = 1'b1;
     wait_cycles(2);
     clear_all();
-    for (int q = 0; q < NUM_QUEUES; q++) begin
-      ref_ended[q]     = 1'b0;
-      ref_displaced[q] = 1'b0;
-    end
+    for (int q = 0; q < NUM_QUEUES; q++) ref_displaced[q] = 1'b0;
     for (int c = 0; c < NUM_CTX; c++) begin
       owner[c] = owners[c];
       state[c] = owners[c] < 0 ? CTX_FREE : CTX_DECODING;
@@ -416,7 +405,6 @@ module admit_bench
       key[q]    = keys[q];
       heads[q]  = head_count[q];
     end
-    for (int c = 0; c < NUM_CTX; c++) ref_holding[c] = 1'b0;
     wait_cycles(1);
     case_reset = 1'b0;
     wait_cycles(SETTLE);
@@ -425,29 +413,50 @@ module admit_bench
   // ---------------------------------------------------------------------------
   // Directed cases with the reserve set, B = 3 on four contexts and 1 on two
   // ---------------------------------------------------------------------------
+  // Queues owed credit, set after the case has settled
+  task automatic set_owed(bit flags[]);
+    for (int q = 0; q < NUM_QUEUES; q++) owed[q] = flags[q];
+  endtask
+
   task automatic directed();
+    bit none_marked;
     reserve = 1'b1;
 
-    // No entitlement with one bulk context
+    // No entitlement with one bulk context. The admission of queue 3 marks
+    // queues 0 and 1, which are owed credit, and not queue 2, which is not.
     if (NUM_CTX == 2) begin
       setup('{0, -1}, '{8, 1, 1, 1, 1, 1, 1, 1}, '{0, 1, 2, 3, 4, 5, 6, 7},
             '{1, 1, 1, 1, 0, 0, 0, 0});
+      set_owed('{1, 1, 0, 0, 0, 0, 0, 0});
       job_end(0);
       free_and_check(0, 3, "no entitled queue with B = 1");
+      check(ref_displaced[0] && ref_displaced[1] && !ref_displaced[2],
+            "queues 0 and 1 alone not displaced in the reference");
+      job_end(0);
+      free_and_check(0, 1, "displaced queue 1 ahead of queue 2, not owed credit");
+      job_end(0);
+      free_and_check(0, 0, "displaced queue 0 ahead of the key tier");
+      job_end(0);
+      free_and_check(0, 2, "queue 2 by key once nobody is displaced");
       return;
     end
 
     // An entitled queue retakes the context its job freed. At 4:4:1:1 (Wb
     // 10) queues 0 and 1 are eligible (12 x w >= 40) and entitled, though
-    // queue 3 has the largest key.
-    setup('{0, 1, 2, -1}, '{4, 4, 1, 1, 1, 1, 1, 1}, '{10, 20, 30, 40, 0, 0, 0, 0},
+    // queues 2 and 3 have the larger keys. The admission of queue 0 displaces
+    // queue 3, which waits owed credit. Queue 1 still goes ahead of it, and
+    // it goes ahead of queue 2, which held a context at both admissions.
+    setup('{0, 1, 2, -1}, '{4, 4, 1, 1, 1, 1, 1, 1}, '{10, 20, 40, 30, 0, 0, 0, 0},
           '{2, 2, 2, 2, 0, 0, 0, 0});
+    set_owed('{1, 1, 1, 1, 1, 1, 1, 1});
     job_end(0);
     free_and_check(0, 0, "entitled queue 0 after its job");
+    check(ref_displaced[3] && !ref_displaced[2], "queue 3 alone not displaced in the reference");
     job_end(1);
-    free_and_check(1, 1, "entitled queue 1 after its job");
+    free_and_check(1, 1, "entitled queue 1 after its job, ahead of displaced");
     job_end(2);
-    free_and_check(2, 3, "queue 2 after its job, key tier");
+    free_and_check(2, 3, "displaced queue 3 ahead of queue 2 with the larger key");
+    check(ref_displaced[2], "queue 2 not displaced in the reference");
 
     // At most B - 1 = 2 entitled: three queues of weight 4 (Wb 12) are all
     // eligible, and only queues 0 and 1 are entitled. Queue 2 then goes by
@@ -455,22 +464,29 @@ module admit_bench
     // the admission of queue 0 displaced.
     setup('{0, 1, 2, -1}, '{4, 4, 4, 1, 1, 1, 1, 1}, '{30, 20, 10, 0, 0, 0, 0, 0},
           '{2, 2, 2, 0, 0, 0, 0, 0});
+    set_owed('{1, 1, 1, 1, 1, 1, 1, 1});
     job_end(2);
     free_and_check(2, 0, "eligible but not entitled, key tier");
     job_end(1);
     free_and_check(1, 1, "entitled ahead of displaced");
     check(ref_displaced[2], "queue 2 not displaced in the reference");
 
-    // A displaced queue goes ahead of the key tier. Eight queues of weight 1
-    // (none eligible, 12 < 16). Queues 0 and 1 end jobs, queue 7 takes the
-    // first free context by key and so displaces both.
+    // A displaced queue goes ahead of the key tier, and a queue not owed
+    // credit is never displaced. Eight queues of weight 1 (none eligible,
+    // 12 < 32), queues 0 to 2 owed. Queues 0 and 1 end jobs, and queue 7
+    // takes the first free context by key. That displaces queues 0 and 1,
+    // and not queues 3 to 6, which wait with larger keys.
     setup('{0, 1, 2, -1}, '{1, 1, 1, 1, 1, 1, 1, 1}, '{0, 1, 2, 3, 4, 5, 6, 7},
           '{1, 1, 1, 1, 1, 1, 1, 1});
+    set_owed('{1, 1, 1, 0, 0, 0, 0, 0});
     job_end(0);
     job_end(1);
     free_and_check(1, 7, "key tier before any displacement");
-    check(ref_displaced[0] && ref_displaced[1], "queues 0 and 1 not displaced in the reference");
-    free_and_check(0, 1, "displaced queue 1 ahead of the key tier");
+    none_marked = 1'b1;
+    for (int q = 3; q < 7; q++) if (ref_displaced[q]) none_marked = 1'b0;
+    check(ref_displaced[0] && ref_displaced[1] && none_marked,
+          "queues 0 and 1 alone not displaced in the reference");
+    free_and_check(0, 1, "displaced queue 1 ahead of queues 3 to 6, not owed credit");
     job_end(2);
     free_and_check(2, 0, "displaced queue 0 ahead of the key tier");
     job_end(1);
@@ -478,10 +494,25 @@ module admit_bench
     job_end(0);
     free_and_check(0, 6, "key tier once nobody is displaced");
 
+    // A displaced queue that leaves the backlog loses its flag
+    setup('{5, 6, 7, -1}, '{1, 1, 1, 1, 1, 1, 1, 1}, '{0, 1, 2, 3, 4, 5, 6, 7},
+          '{1, 0, 0, 1, 1, 0, 0, 0});
+    set_owed('{1, 0, 0, 0, 0, 0, 0, 0});
+    job_end(0);
+    free_and_check(0, 4, "key tier, queue 0 passed over");
+    check(ref_displaced[0], "queue 0 not displaced in the reference");
+    heads[0] = 0;
+    wait_cycles(3);
+    heads[0] = 1;
+    check(!ref_displaced[0], "queue 0 still displaced in the reference after it left");
+    job_end(1);
+    free_and_check(1, 3, "queue 0 by key again after it left the backlog");
+
     // A waiting queue at the credit limit counts as displaced. One that
-    // holds a context does not.
+    // holds a context does not. Only the queues at the limit are owed credit.
     setup('{0, 1, 2, -1}, '{1, 1, 1, 1, 1, 1, 1, 1}, '{0, 1, 2, 3, 4, 5, 6, 7},
           '{0, 0, 1, 1, 1, 1, 1, 1});
+    set_owed('{0, 0, 1, 1, 0, 0, 0, 0});
     limit[3] = 1'b1;
     limit[2] = 1'b1;
     job_end(0);
@@ -518,6 +549,7 @@ module admit_bench
       latency[y] = y == NUM_QUEUES - 1 || below(8) == 0;
       key[y]     = below(1000) * NUM_QUEUES + y;
       heads[y]   = below(3);
+      owed[y]    = below(2);
     end
     for (int k = 0; k < NUM_CTX; k++) begin
       owner[k] = below(NUM_QUEUES);
@@ -544,13 +576,15 @@ module admit_bench
       for (int n = below(4); n >= 0; n--) begin
         q = below(NUM_QUEUES);
         case (below(
-            6
+            8
         ))
           0: heads[q] = below(4);
           1: limit[q] = below(3) == 0;
           2: key[q] = below(1000) * NUM_QUEUES + q;
           3: weight[q] = 1 + below(below(2) == 0 ? 8 : 255);
           4: if (below(8) == 0) reserve = !reserve;
+          5: owed[q] = below(2);
+          6: if (below(8) == 0) latency[q] = !latency[q];
           default: begin
             c = below(NUM_CTX);
             if (holding(c)) job_end(c);
@@ -571,11 +605,8 @@ module admit_bench
     failed = 0;
     reserve = 1'b1;
     for (int k = 0; k < 4; k++) seen_tier[k] = 0;
-    for (int q = 0; q < NUM_QUEUES; q++) begin
-      ref_ended[q]     = 1'b0;
-      ref_displaced[q] = 1'b0;
-    end
-    for (int c = 0; c < NUM_CTX; c++) ref_holding[c] = 1'b0;
+    seen_unowed = 0;
+    for (int q = 0; q < NUM_QUEUES; q++) ref_displaced[q] = 1'b0;
     code_cfg = '0;
     for (int k = 0; k < CODE_SLOTS; k++) code_cfg[k].enable = 1'b1;
     clear_all();
@@ -585,9 +616,14 @@ module admit_bench
     random_trials();
     check(seen_tier[1] > 0 && seen_tier[2] > 0 && seen_tier[3] > 0, $sformatf(
           "tiers admitted %0d %0d %0d", seen_tier[1], seen_tier[2], seen_tier[3]));
+    check(seen_unowed > 0, "no waiting queue passed over without credit owed");
     $display(
         "admit[%0d ctx %0d queues]: admissions: %0d latency, %0d entitled, %0d displaced, %0d %s",
         NUM_CTX, NUM_QUEUES, seen_tier[0], seen_tier[1], seen_tier[2], seen_tier[3], "by key");
+    $display("admit[%0d ctx %0d queues]: waiting queues passed over without credit owed: %0d",
+             NUM_CTX, NUM_QUEUES, seen_unowed);
+    $display("admit[%0d ctx %0d queues]: %0d passed, %0d failed", NUM_CTX, NUM_QUEUES, passed,
+             failed);
     passed_o = passed;
     failed_o = failed;
     done_o   = 1'b1;

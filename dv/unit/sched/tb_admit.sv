@@ -49,7 +49,10 @@ module tb_admit;
   initial begin
     repeat (4) @(posedge clk);
     #1ns rst_ni = 1'b1;
+    // The counts are read a cycle after the last done bit, because the ports
+    // of a bench can settle after that bit in the same time step
     wait (&done);
+    @(posedge clk);
     $display("admit: %0d passed, %0d failed", passed[0] + passed[1], failed[0] + failed[1]);
     if (failed[0] + failed[1] != 0) $fatal(1, "failures found");
     $finish;

@@ -143,6 +143,9 @@ module tb_sched;
       .CYCLES      (20000),
       .LATENCY_MASK('h0),
       .QUANTUM     (64),
+      .CREDIT_LIMIT(640),
+      .DEBT_LIMIT  (1280),
+      .GRACE       (2048),
       .RATE        (0),
       .DEPTH       (0),
       .CHUNKS      (6),
@@ -182,6 +185,9 @@ module tb_sched;
         $display("sched: timeout");
       end
     join_any
+    // The counts are read a cycle after the last done bit, because the ports
+    // of a bench can settle after that bit in the same time step
+    @(posedge clk);
 
     total_passed = 0;
     total_failed = (&done) ? 0 : 1;

@@ -76,6 +76,9 @@ module tb_vnu;
         $display("vnu: timeout");
       end
     join_any
+    // The counts are read a cycle after the last done bit, because the ports
+    // of a bench can settle after that bit in the same time step
+    @(posedge clk);
 
     total_passed = 0;
     total_failed = (&done) ? 0 : 1;
