@@ -19,7 +19,8 @@ TB_SRC       += $(abspath $(COV_BIND))
 COVER_VFLAGS  = $(COV_FLAGS)
 cover_file    = +verilator+coverage+file+$(OBJ)/data/$(1).dat
 
-$(OBJ)/qld_sim $(TB_SIM_Z64) $(TB_SIM_Z64C3) $(TB_SIM_Z64C4) $(TB_SIM_Z128) $(TB_SIM_LAYOUT): $(COV_BIND)
+$(OBJ)/qld_sim $(TB_SIM_Z64) $(TB_SIM_Z64C3) $(TB_SIM_Z64C4) $(TB_SIM_Z128) $(TB_SIM_LAYOUT) \
+  $(TB_SIM_LAYOUT_ROWS4): $(COV_BIND)
 endif
 
 # -----------------------------------------------------------------------------

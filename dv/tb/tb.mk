@@ -574,6 +574,15 @@ TOP_ARGS_share-four-reserve := --code r889_z64.qct --rber 4e-3 --queues 5 --weig
                                --share-window 20000 --assert-targets --name ci-four-reserve \
                                --seed 137
 
+# 8:4:2:1 with the reserve set and its latency queue idle, so four queues
+# share three bulk contexts, as in make target-share-binary
+TOP_NAMES    += share-binary-reserve
+TOP_BIN_share-binary-reserve  := $(TB_SIM_Z64C4)
+TOP_ARGS_share-binary-reserve := --code r889_z64.qct --rber 4e-3 --queues 5 --weights 8,4,2,1,1 \
+                                 --latency-queues 4 --queue-jobs 96,48,24,12,0 --reserve 1 \
+                                 --share-window 20000 --assert-targets --name ci-binary-reserve \
+                                 --seed 139
+
 # The team's weights with the reserve cleared. A weight-1 queue is owed 3.9
 # passes a window and one pass is 26% of its share, so it misses by
 # arithmetic. The lighter queues are reported, and the weight-4 and weight-8
@@ -632,10 +641,10 @@ TOP_ARGS_share-latency-stream := --code r889_z64.qct --rber 4e-3 --queues 4 --we
 TOP_NAMES    += share-class-change
 TOP_BIN_share-class-change  := $(TB_SIM_Z64C4)
 TOP_ARGS_share-class-change := --code r889_z64.qct --rber 4e-3 --queues 5 --weights 4,2,1,1,1 \
-                               --latency-queues 4 --queue-jobs 48,24,24,12,12 --reserve 1 \
+                               --latency-queues 4 --queue-jobs 96,48,48,24,24 --reserve 1 \
                                --bucket-rate 64 --bucket-depth 1024 \
-                               --class-change 20000:1:2:latency --class-change 40000:4:1:bulk \
-                               --class-change 60000:1:3:bulk --share-limit 2048,1024 \
+                               --class-change 10000:1:2:latency --class-change 30000:4:1:bulk \
+                               --class-change 50000:1:3:bulk --share-limit 2048,1024 \
                                --share-grace 4096 --share-window 20000 --share-report \
                                --assert-targets --name ci-class-change --seed 239
 
@@ -748,7 +757,8 @@ $(foreach name,$(TOP_NAMES) $(TOP_PENDING),$(eval $(call top_rule,$(name))))
 
 TOP_TESTS   += $(addprefix top-,$(TOP_NAMES))
 
-# Every executable the top-level tests use, for building them in parallel
+# Every executable the top-level tests use, for building them in parallel. The
+# default build takes longest, so make -j starts it first.
 .PHONY: sim-all
 
-sim-all: $(sort $(foreach name,$(TOP_NAMES),$(TOP_BIN_$(name))))
+sim-all: $(OBJ)/qld_sim $(filter-out $(OBJ)/qld_sim,$(sort $(foreach name,$(TOP_NAMES),$(TOP_BIN_$(name)))))
