@@ -991,7 +991,18 @@ The fair-share target applies to every backlogged queue in every window of
 
 Note that a queue of small weight is owed few passes in a window, and passes
 are charged whole over their 144 cycles, so its error can exceed 10% on pass
-and job granularity alone.
+and job granularity alone. The target is stated for hard jobs of about nine
+passes. A soft job capped at 60 iterations runs 61 passes, more than a queue
+that takes turns on a shared context is owed in a window, so such a queue
+misses on job granularity whatever the scheduler does.
+
+Two cases need a wider reading of rule 2. A queue whose firmware submits each
+job only after the status of the previous one (a closed loop) never has a
+descriptor waiting for a whole window, so it counts as backlogged while it has
+a job outstanding or one still to be submitted. A latency-class queue kept
+backlogged beside bulk queues is measured against the token bucket instead
+(section 8.2), and the bulk queues are then measured for share among
+themselves.
 
 8.5 Latency Bound
 -----------------
