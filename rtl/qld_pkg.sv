@@ -191,15 +191,15 @@ package qld_pkg;
   } slot_entry_t;
 
   typedef struct packed {
-    logic [GRACE_W-1:0]   grace;
-    logic [SHARE_LIMIT_W-1:0]   debt_limit;
-    logic [SHARE_LIMIT_W-1:0]   credit_limit;
-    logic [TIMEOUT_W-1:0] load_timeout;
-    logic [STALL_W-1:0]   stall_passes;
-    logic [TOKEN_W-1:0]   bucket_depth;
-    logic [TOKEN_W-1:0]   bucket_rate;
-    logic [QUANTUM_W-1:0] quantum;
-    logic                 reserve;
+    logic [GRACE_W-1:0]       grace;
+    logic [SHARE_LIMIT_W-1:0] debt_limit;
+    logic [SHARE_LIMIT_W-1:0] credit_limit;
+    logic [TIMEOUT_W-1:0]     load_timeout;
+    logic [STALL_W-1:0]       stall_passes;
+    logic [TOKEN_W-1:0]       bucket_depth;
+    logic [TOKEN_W-1:0]       bucket_rate;
+    logic [QUANTUM_W-1:0]     quantum;
+    logic                     reserve;
   } sched_cfg_t;
 
   // ---------------------------------------------------------------------------
