@@ -152,13 +152,30 @@ module qld_admit
   logic [     CTX_W-1:0]                 quota_eligible_q;
   logic [NUM_QUEUES-1:0]                 entitled_q;
 
+  // Wb is summed as a balanced tree of 16 terms, because a chain of adders
+  // from the weight registers does not fit in the cycle
+  logic [MAX_QUEUES-1:0][    WSUM_W-1:0] weight_term;
+  logic [           7:0][    WSUM_W-1:0] weight_pair;
+  logic [           3:0][    WSUM_W-1:0] weight_quad;
+  logic [           1:0][    WSUM_W-1:0] weight_half;
+
   always_comb begin
-    weight_sum = '0;
+    weight_term = '0;
     for (int q = 0; q < NUM_QUEUES; q++) begin
       if (backlog_i[q] && !queue_cfg_i[q].latency) begin
-        weight_sum = weight_sum + WSUM_W'(queue_cfg_i[q].weight);
+        weight_term[q] = WSUM_W'(queue_cfg_i[q].weight);
       end
     end
+    for (int k = 0; k < 8; k++) begin
+      weight_pair[k] = weight_term[2*k] + weight_term[2*k+1];
+    end
+    for (int k = 0; k < 4; k++) begin
+      weight_quad[k] = weight_pair[2*k] + weight_pair[2*k+1];
+    end
+    for (int k = 0; k < 2; k++) begin
+      weight_half[k] = weight_quad[2*k] + weight_quad[2*k+1];
+    end
+    weight_sum = weight_half[0] + weight_half[1];
   end
 
   // Heaviest first, and the lower index first among equal weights
