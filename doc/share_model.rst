@@ -409,3 +409,61 @@ about 1.75 windows of waiting for each 61-pass job, so it is idle in whole
 windows. The short scenario meets the issue target with no held passes, but its
 share is 20% off, because without held passes the weight-4 queue holding one
 context cannot take more than every other pass.
+
+7. Model Against the RTL
+========================
+
+Table 7 sets the worst error that the model predicts for each scenario beside
+the figures that the RTL gives with the same rules. The default-build column is
+measured by make target-share-NAME (target-share-four and target-share-binary
+for four and binary) and the Z = 64 column by the CI tests top-share-two,
+top-share-even, top-share-four-open, top-share-binary-open,
+top-share-four-reserve, top-share-binary-reserve, top-share-team,
+top-share-binary-c3, top-share-team-flat, top-share-closed, top-share-short,
+top-share-soft and top-share-latency-stream. The RTL runs draw their frames
+from other seeds than the model, so single figures differ by a pass or two of
+the lightest queue, which is 11% to 26% of its window share.
+
+.. table:: Table 7. Worst error per scenario, model and RTL
+
+   ============================  ==================  ============================  ============================
+   Scenario                      Model, worst of     RTL, default build            RTL, Z = 64
+                                 three seeds
+   ============================  ==================  ============================  ============================
+   two                           2.1%                3.5%                          1.9%
+   even                          1.5%                2.8%                          0.7%
+   four-open                     6.8%                9.2%                          4.8%
+   binary-open                   12.8%               20.4%                         9.8%
+   four                          29.8%               27.5%                         17.8%
+   binary                        44.8%               43.0%                         55.0%
+   team (weight 8 and 4)         34.5%               39.1%                         32.3%
+   binary-c3                     91.6%               92.4%                         32.7%
+   team-flat                     165.2%              131.2%                        124.8%
+   closed                        7.7%                5.2%                          8.5%
+   short                         20.0%, issue 100%   59.0%, issue at least 95.2%   27.2%, issue at least 99.7%
+   soft                          100%                126.6%                        98.0%
+   latency-stream (bulk queues)  33.8%               10.8%                         7.7%
+   ============================  ==================  ============================  ============================
+
+The model and the RTL agree on which scenarios meet 10% and which miss, with
+two exceptions and three gaps of more than a few points.
+
+- binary-open meets 10% at Z = 64 (9.8%) and misses at the default build
+  (20.4%). Both runs miss or pass by one and two passes of the weight-1 queue,
+  which is owed about nine passes a window. Its error changes sign from window
+  to window, so its long-run share is right.
+- latency-stream meets 10% for the bulk queues at Z = 64 and misses by 0.8% at
+  the default build, against 33.8% in the model. The two are not the same
+  case. The RTL scenario has bulk queues of 4:2:1 and a latency queue of
+  weight 2 with a BUCKET_DEPTH of 288 slots, where the model's has 4:2:1:1 and
+  a weight-1 latency queue with a BUCKET_DEPTH of 4,096. The model was not run
+  on the RTL's case.
+- short gives 59.0% against 20.0%. The RTL scenario runs on three bulk
+  contexts with the reserve set (code r867), where the model's runs on four,
+  so two weight-1 queues take turns on one context.
+- binary-c3 gives 32.7% at Z = 64 against 91.6% in the model and 92.4% at the
+  default build. The CI run is shorter (ten measured windows against eighteen)
+  and has fewer jobs a queue (96, 48, 24 and 12). The gap has not been
+  explained further.
+- team-flat and soft are reported only, and their figures are set by the
+  weight-1 queues, which miss by arithmetic in both.
