@@ -8,9 +8,10 @@ Design Review Results
 The plan was reviewed before design work by working concrete cases through it.
 Every fault that was shown with a failing case is listed in Table 1 with its
 fix and the test or run that covers it. Rows 11 to 15 come from a second
-reading of the plan, rows 16 to 19 from the review of any-row lanes, and rows
-20 to 24 from the review of held passes and context turns. Table 2 gives
-the result of each row's tests and runs.
+reading of the plan, rows 16 to 19 from the review of any-row lanes, rows 20
+to 24 from the review of held passes and context turns, and rows 25 to 29 from
+the review of credit per issued slot and entitled residence. Table 2 gives the
+result of each row's tests and runs.
 
 .. table:: Table 1. Review findings
 
@@ -128,8 +129,36 @@ the result of each row's tests and runs.
    24   With BUCKET_DEPTH of one pass, a latency job    High      A latency job that starts pass 0 with priority  top-latency-shallow, make target-
         loses priority after pass 0 and runs one pass             keeps it to its end. The bucket may go into     latency-hard-shallow and target-latency-
         in two, so 7 iterations take about 2,511                  debt down to minus the job's capped passes      soft-shallow (BUCKET_DEPTH 144, bound
-        cycles against 1,680                                      (BUCKET_LEVEL is signed) and gives priority     asserted). The bulk share under a stream
-                                                                  again only once it holds a pass                 of latency jobs is not measured
+        cycles against 1,680                                      (BUCKET_LEVEL is signed) and gives priority     asserted). A stream of latency jobs beside
+                                                                  again only once it holds a pass                 bulk work: top-share-latency-stream, make
+                                                                                                                  target-share-latency-stream
+   25   Team's run, four bulk contexts: the weight-4    High      Admission in three tiers (interface             top-share-team, make target-share-team
+        queues are not entitled. A weight-4 queue that            specification, section 8.1). A waiting queue    (weight-4 and weight-8 queues asserted,
+        ends a job at deficit 0 is owed a whole job               that is owed credit and sees a context go to    longest absence per queue reported)
+        only 81 passes later, and about three weight-1            another queue is displaced and goes first at a
+        queues always lead it, so it is out for about             later free context
+        7,100 cycles a job, some 36% of its window
+        share
+   26   NUM_CTX = 3 with the reserve in effect at       High      At most B - 1 queues are entitled, the          top-share-binary-c3,
+        8:4:2:1: weights 8 and 4 both pass the                    heaviest first, so at least one context always  top-share-team-flat, make
+        entitlement test and retake their contexts at             rotates. A waiting queue at the credit limit    target-share-binary-c3 and
+        every job end, so the weight-2 and weight-1               counts as displaced                             target-share-team-flat (every job
+        queues are never admitted. The same at 3:1 on                                                             completes, shares reported), unit-sched
+        two contexts and at weights 4,4,4,4 and twelve
+        of 1
+   27   3:1 on one context each with firmware that      Medium    A queue that empties keeps its deficit for      top-share-closed, make
+        submits each job after the last one's status:             SHARE_GRACE cycles and is credited in rounds    target-share-closed (--closed-loop 100,
+        the weight-3 queue empties at every job end               through that time as if backlogged              asserted)
+        and forfeits its credit while the weight-1
+        queue runs alone, 64% against 75%
+   28   Back-to-back held passes issue S / (S + 14 +    Medium    A bulk pass is held only when its code has S    top-share-short, make target-share-short
+        H), so a 120-slot code gives 89.6% while two              >= 9 x (14 + H)                                 (code r867 of 120 slots, issue rate
+        contexts are occupied                                                                                     asserted in every window), unit-sched
+                                                                                                                  (130-slot codes with H = 0 and 1)
+   29   4:2:1:1 on three contexts with soft jobs at     Medium    None. The interface specification states the    top-share-soft, make target-share-soft
+        cap 60: a queue that takes turns waits about              share figures for hard jobs of about nine       (reported)
+        1.75 windows for one 61-pass job, so no rule              passes
+        meets 10%
    ===  ==============================================  ========  ==============================================  ========================================
 
 .. table:: Table 2. Results of the tests and runs
@@ -143,11 +172,11 @@ the result of each row's tests and runs.
    4    Passed (make test)
    5    Passed, every job bit-exact (make test)
    6    Met. make target-latency-hard and target-latency-soft 1,698 cycles at 8 iterations against
-        1,840, top-z64c3-latency-soft 1,684 at 8 against 1,840 (asserted)
-   7    Missed by arithmetic. The weight-1 queues of make target-share-team are off by 142.3% to 172.9%
+        1,840, top-z64c3-latency-soft 1,540 at 7 against 1,680 (asserted)
+   7    Missed by arithmetic. The weight-1 queues of make target-share-team are off by 115.8% to 170.5%
         (known issues, item 2)
-   8    Met. One context alone issues 91.7% (make target-util-one, budget 91.1%), two or more 97.5% to
-        100% (make target-util), and at least 94.1% in every window of every share scenario
+   8    Met. One context alone issues 91.7% (make target-util-one, budget 91.1%), two or more 95.4% to
+        100% (make target-util), and at least 92.0% in every window of every share scenario
    9    make synth on the tree before the scheduler rework: 472,064 logical and 720,896 macro bits per
         context
    10   @PNR@
@@ -162,16 +191,32 @@ the result of each row's tests and runs.
         default code
    19   Passed, every job bit-exact. Issue rate with two or more contexts occupied 92.1% (top-latency-
         interleave) and 91.8% (top-latency-interleave-soft)
-   20   Met. make target-latency-toggle 1,850 cycles at 9 iterations against 2,000, top-latency-toggle
-        1,695 at 8 against 1,840, with the status bit seen to rise and no bulk admission to the highest
+   20   Met. make target-latency-toggle 1,687 cycles at 8 iterations against 1,840, top-latency-toggle
+        1,532 at 7 against 1,680, with the status bit seen to rise and no bulk admission to the highest
         context after the set
-   21   Every job of the team's run completes, and the longest wait for a context is 57,849 cycles (make
-        target-share-team). 4:2:1:1 on three bulk contexts misses, 27.1% (make target-share-four, known
+   21   Every job of the team's run completes, and the longest wait for a context is 65,629 cycles (make
+        target-share-team). 4:2:1:1 on three bulk contexts misses, 27.5% (make target-share-four, known
         issues, item 1)
-   22   Missed. make target-share-four 27.1%, top-share-four-reserve 25.9% (known issues, item 1)
-   23   Missed. The weight-1 queues of make target-share-four are off by 21.5% and 27.1% (known issues,
+   22   Superseded by credit per issued slot (row 25). Missed. make target-share-four 27.5%,
+        top-share-four-reserve 17.8% (known issues, item 1)
+   23   Missed. The weight-1 queues of make target-share-four are off by 27.5% and 27.2% (known issues,
         item 1)
    24   Met. make target-latency-hard-shallow and target-latency-soft-shallow 1,698 cycles at 8
-        iterations against 1,840, top-latency-shallow 1,380 at 6 against 1,520. The bulk share under a
-        stream of latency jobs is not measured (known issues, item 7)
+        iterations against 1,840, top-latency-shallow 1,214 at 5 against 1,360. A latency queue kept
+        backlogged beside bulk queues stays within the bucket's allowance in every window (make
+        target-share-latency-stream, worst 4,464 slots against 5,812), and the bulk queues share within
+        10% at Z = 64 (top-share-latency-stream 7.7%) and miss by 0.8% at the default build (10.8%,
+        known issues, items 1 and 7)
+   25   Missed. The weight-8 and weight-4 queues are off by up to 39.1% (make target-share-team) and
+        32.3% (top-share-team), and their longest absence from a context after a job end is 4,547 to
+        11,221 cycles (known issues, item 1)
+   26   Every job completes. make target-share-binary-c3 92.4% and top-share-binary-c3 32.7%, make
+        target-share-team-flat 131.2% and top-share-team-flat 124.8%, reported. unit-sched passed
+   27   Met. make target-share-closed 5.2% and top-share-closed 8.5%, with a firmware turnaround of 100
+        cycles (known issues, item 21)
+   28   Met. make target-share-short issues at least 95.2% in every window with no held pass, and
+        top-share-short at least 99.7%. unit-sched holds passes on a 130-slot code of H = 0 and never on
+        one of H = 1
+   29   Reported. make target-share-soft 126.6% and top-share-soft 98.0% (interface specification,
+        section 8.4)
    ===  ================================================================================================

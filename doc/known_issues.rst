@@ -140,40 +140,62 @@ names the make target that measured it.
 
 The share scenarios are measured as section 8.4 of the interface
 specification defines it, with the worst error of each queue over every
-measured window. Table 2 lists every scenario with a queue outside 10%. The
-reserve is cleared (four bulk contexts) or set (three bulk contexts, with the
-latency queue idle) as the scenario says. Four scenarios meet the target:
-4:2:1:1 with the reserve cleared (make target-share-four-open, worst 9.5%, and
-top-share-four-open, 4.9%), 3:1 (make target-share-two, 6.0%, and
-top-share-two, 2.0%) and 1:1 (make target-share-even, 1.9%, and
-top-share-even, 1.9%). The issue rate with two or more contexts occupied is at
-least 94.1% in every window of every share scenario.
+measured window. Credit follows the slots issued, admission works in entitled,
+displaced and key tiers, and queues within their grace time are credited as if
+backlogged (interface specification, sections 8.1 and 8.2). Table 2 lists every
+asserted scenario with a queue outside 10%. The reserve is cleared (four bulk
+contexts) or set (three bulk contexts, with the latency queue idle or, in
+latency-stream, backlogged) as the scenario says.
+
+These meet the target: 3:1 (make target-share-two 3.5%, top-share-two 1.9%),
+1:1 (make target-share-even 2.8%, top-share-even 0.7%), 4:2:1:1 with the
+reserve cleared (make target-share-four-open 9.2%, top-share-four-open 4.8%),
+8:4:2:1 with the reserve cleared at Z = 64 (top-share-binary-open 9.8%), the
+closed loop at 3:1 (make target-share-closed 5.2%, top-share-closed 8.5%) and
+the bulk queues beside a backlogged latency queue at Z = 64
+(top-share-latency-stream 7.7%). The issue rate with two or more contexts
+occupied is at least 92.0% in every window of every share scenario, and at
+least 95.2% on the 120-slot code of make target-share-short, which never holds
+a pass.
 
 .. table:: Table 2. Queues outside the fair-share target
 
-   =========================  =======  ========  =============================================
-   Scenario                   Build    Reserve   Queue (weight): worst error
-   =========================  =======  ========  =============================================
-   target-share-binary-open   default  cleared   q3 (1): 14.4%
-   target-share-four          default  set       q2 (1): 21.5%, q3 (1): 27.1%
-   target-share-binary        default  set       q2 (2): 42.6%, q3 (1): 77.2%
-   target-share-team          default  cleared   q0 (8): 59.2%, q1 (8): 69.7%, q2 (4): 59.6%,
-                                                 q3 (4): 66.3%, weight-1 queues 142.3% to
-                                                 172.9%
-   top-share-binary-open      z64c4    cleared   q3 (1): 12.0%
-   top-share-four-reserve     z64c4    set       q1 (2): 15.0%, q3 (1): 25.9%
-   top-share-team             z64c4    cleared   q0 (8): 46.9%, q3 (4): 93.4%
-   top-share                  z64c3    set       worst 34.3% (two bulk contexts)
-   =========================  =======  ========  =============================================
+   ===========================  =======  ========  =============================================
+   Scenario                     Build    Reserve   Queue (weight): worst error
+   ===========================  =======  ========  =============================================
+   target-share-four            default  set       q2 (1): 27.5%, q3 (1): 27.2%
+   target-share-binary          default  set       q2 (2): 20.5%, q3 (1): 43.0%
+   target-share-binary-open     default  cleared   q2 (2): 14.6%, q3 (1): 20.4%
+   target-share-team            default  cleared   q0 (8): 15.6%, q1 (8): 13.8%, q2 (4): 34.1%,
+                                                   q3 (4): 39.1%, weight-1 queues 115.8% to
+                                                   170.5%
+   target-share-latency-stream  default  set       q2 (1): 10.8% (bulk queues)
+   top-share-four-reserve       z64c4    set       q2 (1): 12.0%, q3 (1): 17.8%
+   top-share-binary-reserve     z64c4    set       q1 (4): 18.3%, q2 (2): 10.7%, q3 (1): 55.0%
+   top-share-team               z64c4    cleared   q0 (8): 15.9%, q2 (4): 18.4%, q3 (4): 32.3%
+   top-share                    z64c3    set       q1 (2): 14.5%, q2 (1): 26.5%, q3 (1): 20.6%
+                                                   (two bulk contexts)
+   ===========================  =======  ========  =============================================
+
+Five scenarios are reported and not asserted, because they miss by arithmetic
+or measure something else: binary-c3 (8:4:2:1 on two bulk contexts, make
+target-share-binary-c3 92.4%, top-share-binary-c3 32.7%), team-flat (weights
+4,4,4,4 and twelve of 1, make target-share-team-flat 131.2%, weight-4 queues
+up to 42.2%), short (make target-share-short 59.0%), soft (make
+target-share-soft 126.6%) and class-change (make target-share-class-change
+42.8%). Every job completes in all of them.
 
 In the team's run every job completes. The longest wait for a context is
-19,290 to 28,453 cycles for the weight-8 and weight-4 queues and 44,400 to
-57,849 cycles for the weight-1 queues (make target-share-team).
+10,650 to 17,328 cycles for the weight-8 and weight-4 queues and 49,283 to
+65,629 cycles for the weight-1 queues, and the longest absence from a context
+after a job end 4,547 to 11,221 cycles and 38,199 to 47,253 cycles (make
+target-share-team).
 
 Table 3 lists the rules that were tried. Rows 1 to 8 changed the admission
-key alone and were measured before held passes existed. Row 9 is the design as
-built, with held passes, and row 10 the second attempt, measured at Z = 64
-before held passes were merged.
+key alone and were measured before held passes existed. Row 9 is the design
+with held passes, and row 10 a second attempt on it, measured at Z = 64 before
+held passes were merged. Row 11 is the design as built, chosen on the
+pass-level model among the rule sets of Table 3 of the fair-share model document.
 
 .. table:: Table 3. Fair-share rules tried
 
@@ -207,4 +229,10 @@ before held passes were merged.
                                                         reserve cleared), 31.4% (4:2:1:1 reserve set)
                                                         and 74.1% (team), against 18.5%, 29.6%, 26.8%
                                                         and 74.1% for row 9 in the same conditions
+   11   Credit per issued slot over every backlogged    Table 2. make target-share-four 27.5% (was
+        queue and over queues within their grace time,  27.1%), target-share-binary 43.0% (was
+        credit limit 640 and debt limit 1,280,          77.2%), target-share-team 39.1% (was 69.7%),
+        entitled, displaced and key tiers of            target-share-binary-open 20.4% (was 14.4%),
+        admission, held passes only on codes of S >= 9  top-share 26.5% (was 34.3%)
+        x (14 + H)
    ===  ==============================================  =============================================
