@@ -435,7 +435,7 @@ follows it waits until it has been stored. No other access waits for it.
    0x0010                           ERR_STATUS      RW1C    [4:0] error events (Table 15), reset 0
    0x0014                           IRQ_ENABLE      RW      [4:0] interrupt enable per ERR_STATUS bit, reset 0
    0x0018                           STRAY_COUNT     RO      Sense beats dropped as stray or stale, wraps, reset 0
-   0x0020                           QUANTUM         RW      [15:0] slots credited per weight unit and round (reset 64)
+   0x0020                           QUANTUM         RW      [15:0] slots credited per weight unit and round (reset 8)
    0x0024                           BUCKET_RATE     RW      [15:0] token refill in 1/256 slot per cycle (reset 0)
    0x0028                           BUCKET_DEPTH    RW      [15:0] token bucket depth in slots (reset 0)
    0x002C                           BUCKET_LEVEL    RO      Whole tokens in the bucket, signed, negative while in debt
@@ -445,6 +445,8 @@ follows it waits until it has been stored. No other access waits for it.
    0x003C                           SCHED_STATUS    RO      [0] reserve in effect (section 8.1)
    0x0040                           ABORT           WO      [3:0] queue to abort (section 7.4), reads 0
    0x0044                           ABORT_STATUS    RO      Bit q set while an abort of queue q is in progress
+   0x0048                           SHARE_LIMIT     RW      [15:0] credit limit (reset 640), [31:16] debt limit (1,280)
+   0x004C                           SHARE_GRACE     RW      [19:0] grace time in cycles (reset 2,048)
    0x0100 + 4q                      QUEUE_CFG       RW      Queue q configuration (Table 11)
    0x0140 + 4q                      QUEUE_LEVEL     RO      [3:0] descriptors waiting in queue q
    0x0200 + 4t                      LLR_TABLE       RW      Entry e of table t in bits 4e+3:4e
@@ -462,6 +464,7 @@ follows it waits until it has been stored. No other access waits for it.
    0x081C                           PERF_GRANTED    RO      Credit granted to all queues, in slots
    0x0820                           PERF_FORFEIT    RO      Credit forfeited by all queues, in slots
    0x0824                           PERF_HELD       RO      Held passes (section 8.2)
+   0x0828                           PERF_FORGIVEN   RO      Debt forgiven to all queues, in slots
    0x0840 + 4q                      PERF_CHARGED    RO      Slots charged to queue q
    0x0880 + 4q                      QUEUE_DEFICIT   RO      Deficit of queue q in slots, signed
    0x4000 + 0x4000k + 32s + 4w      CODE_TABLE      RW      Word w (0 to 4) of slot s (0 to 295) of code slot k
@@ -521,7 +524,7 @@ already makes its code slot in use.
    Write                                           pstrb_i not all ones
    Write of ID, BUILD, CTX_BUSY, STRAY_COUNT,      Always
    BUCKET_LEVEL, SCHED_STATUS, ABORT_STATUS,
-   QUEUE_LEVEL, PERF_CYCLES to PERF_HELD,
+   QUEUE_LEVEL, PERF_CYCLES to PERF_FORGIVEN,
    PERF_CHARGED, QUEUE_DEFICIT
    Write of LLR_TABLE                              An entry with index 4 or above is not negative, or an entry below
                                                    4 is negative (section 4.3)
@@ -629,8 +632,9 @@ control bits are given in Table 14.
    1      clear     PERF_CYCLES, PERF_ISSUE, the occupancy counters and PERF_HELD
                     return to 0
                     after the snapshot of the same write is taken. The credit
-                    counters (PERF_GRANTED, PERF_FORFEIT, PERF_CHARGED) and the
-                    deficits are kept, so credit stays conserved
+                    counters (PERF_GRANTED, PERF_FORFEIT, PERF_FORGIVEN,
+                    PERF_CHARGED) and the deficits are kept, so credit stays
+                    conserved
    =====  ========  ==============================================================
 
 7.4 Errors, Interrupt and Abort
@@ -769,14 +773,37 @@ no bulk queue has a descriptor waiting, so latency work can never hold every
 context while bulk work waits. With the reserve cleared every context is
 shared in this way.
 
-Within a class, a queue that holds no context goes ahead of every queue that
-holds one. A queue holds a context while a job of the queue is loading, ready
-or decoding there, so a queue whose job has ended, or whose packet is still
-being sent, holds none. Within each group heads are admitted in order of the
-admission key of Table 17, largest first, and equal keys go in round-robin
-order after the last admission. The key is the deficit of the queue less
-1,024 slots for the job to be admitted and for every context the queue
-holds, per unit of weight.
+A bulk head is admitted to a free shared context from the first of three
+tiers that holds a waiting head. In the rules below B is the number of bulk
+contexts (NUM_CTX - 1 while the reserve bit is set, NUM_CTX while it is
+clear), Wb is the summed weight of the backlogged bulk queues (section 8.2),
+and a queue holds a context while a job of the queue is loading, ready or
+decoding there. A queue whose job has ended, or whose packet is still being
+sent, therefore holds none.
+
+1. Entitled. A backlogged bulk queue is eligible when B x W >= Wb, where W
+   is its weight, so its weight share of the bulk contexts is at least one
+   whole context. The eligible queues are ranked by weight, heaviest
+   first and the lower queue index first among equal weights, and the first
+   B - 1 of them are entitled. No queue is entitled when B is 1. The tier
+   holds the entitled queues that have a head waiting and hold no context.
+2. Displaced. At every bulk admission that loads a job, every other bulk
+   queue that has a head waiting, holds no context and has a positive
+   deficit becomes displaced. It stays displaced until it is admitted with a
+   job that loads or is no longer backlogged. A queue that has a head
+   waiting, holds no context and whose deficit has reached the upper credit
+   limit of section 8.2 counts as displaced as well. The tier holds the
+   displaced queues that have a head waiting.
+3. Key. Every other bulk queue with a head waiting.
+
+Within a tier, a queue that holds no context goes ahead of every queue that
+holds one. Heads are then admitted in order of the admission key of Table 17,
+largest first, and equal keys go in round-robin order after the last
+admission. The key is the deficit of the queue less 1,024 slots for the job
+to be admitted and for every context the queue holds, per unit of weight.
+Record-only admissions (heads that complete as ABORTED without a load) are
+chosen in the same way, but they displace no other queue and leave the flags
+of their own queue as they were.
 
 .. table:: Table 17. Admission key of a queue
 
@@ -791,18 +818,22 @@ holds, per unit of weight.
            range -32,768 to 32,767
    ======  ==================================================================
 
-As a result, every backlogged queue holds a context where the bulk contexts
-suffice. Where they do not, a queue whose job has ended keeps its context for
-its next job only while its key is above the key of every queue that waits
-without a context, and otherwise the waiting queue with the largest key takes
-it. A waiting queue gains credit up to 1,024 slots (section 8.2), where its key
-is 0 and above that of every queue owed less than 1,024 slots, so it is
-admitted at one of the next context releases and no queue waits without bound.
-A heavier queue owed the same deficit has the larger key, so the heaviest
-queues tend to keep their contexts and the lightest take turns.
+As a result, an entitled queue whose job has ended takes the next free
+context, normally the one its job freed, and at least one bulk context
+always rotates among the other queues. A queue that is owed credit and sees
+a context go to another queue goes first at a later free context, so each
+absence lasts about one turnover of the rotating contexts. A waiting queue
+gains credit until its deficit reaches the upper credit limit and is then
+admitted as displaced, so no queue waits without bound.
 
-The D term of each queue is refreshed once every NUM_QUEUES cycles, so an
-admission can see a deficit up to NUM_QUEUES + 5 cycles old. N is two or
+The pick works on registers, so it sees its inputs a few cycles late. Heads,
+contexts, the displaced flags and the credit-limit condition are one cycle
+old, and the positive-deficit condition that marks a queue displaced is read
+from the deficit register of the same cycle. Eligibility and entitlement are formed in three registered stages from
+the backlog that qld_share registers, so a change of backlog reaches the
+tiers five cycles later and a change of weight or of the reserve bit four
+cycles later. The D term of each queue is refreshed once every NUM_QUEUES cycles, so
+an admission can see a deficit up to NUM_QUEUES + 5 cycles old. N is two or
 three cycles old, and the admission after another waits until the first one
 shows in N.
 
@@ -811,17 +842,46 @@ shows in N.
 
 Every issued slot is charged to the queue of its job, latency class included,
 and lowers that queue's deficit by one. A queue is backlogged while it has a
-descriptor waiting or a job admitted and not yet decided. A round begins when
-some queue is backlogged and no queue that holds a context (section 8.1) has a
-positive deficit. A queue waiting without a context does not hold a round
-back, because it cannot be charged. In a round every backlogged queue that
-holds a context gains weight x QUANTUM slots. A backlogged queue that holds no
-context gains the smaller of weight x QUANTUM and 1,024 slots less its deficit,
-where a negative deficit counts as zero and a deficit of 1,024 or more gains
-nothing. A queue that stops being backlogged forfeits a positive deficit and
-keeps a negative one. Credit held back by the 1,024-slot cap is not granted,
-so the credit granted always equals the slots charged, plus the credit
-forfeited, plus the sum of the deficits.
+descriptor waiting or a job admitted and not yet decided. Credit follows the
+slots issued. A count of issued slots rises by one for every slot of any queue,
+and W is the summed weight of the backlogged queues. A round is due when W is
+above 0 and the count has reached QUANTUM x W. In a round every backlogged queue
+gains weight x QUANTUM slots, whether it holds a context or waits, and the count
+is lowered by QUANTUM x W, so the rest carries over. Over time every backlogged
+queue therefore gains weight / W of every issued slot. W is summed every cycle
+and QUANTUM x W is registered after it, so a round follows a change of the
+backlog two cycles late, and two rounds are at least two cycles apart. The
+credit weight x QUANTUM of each queue is refreshed for one queue a cycle, so a
+write of QUANTUM or of a weight reaches the rounds within NUM_QUEUES + 2 cycles.
+
+Every deficit is held between minus the debt limit and plus the credit limit
+of SHARE_LIMIT. After the gain and charge of a cycle, a deficit above the credit
+limit is set to the credit limit and the excess is forfeited. A charge that
+would take a deficit below minus the debt limit is forgiven and leaves the
+deficit where it was, and PERF_FORGIVEN rises by one. A new credit limit
+applies from the cycle after the write. A lower debt limit can leave a deficit
+below it, and every charge to that queue is then forgiven until gains bring
+the deficit back within the limit.
+
+A queue that stops being backlogged keeps its deficit for a grace time set by
+SHARE_GRACE, and nothing happens if it is backlogged again within that time.
+While in its grace time the queue still counts in W and gains weight x
+QUANTUM in every round, as if it were backlogged, so a queue whose firmware
+submits each job only after the status of the previous one keeps its share.
+Once the grace time has passed, a positive deficit is forfeited, a negative
+one is forgiven, and the deficit becomes 0. The queue then gains nothing until
+it is backlogged again, and a queue that has never been backlogged since reset
+gains nothing. The first idle cycle of a queue is the cycle after the one in
+which it stopped being backlogged. Grace is counted in steps of a free-running
+64-cycle prescaler, so with G = ceil(SHARE_GRACE / 64) the deficit is settled
+between 64 x G + 2 and 64 x G + 65 cycles after the first idle cycle, and in
+the second idle cycle when SHARE_GRACE is 0.
+
+Forfeited credit and forgiven debt are counted in PERF_FORFEIT and
+PERF_FORGIVEN. Credit granted in rounds therefore always equals the slots
+charged, plus the credit forfeited, less the debt forgiven, plus the sum of the
+deficits. In every snapshot PERF_GRANTED equals the sum of PERF_CHARGED, plus
+PERF_FORFEIT, less PERF_FORGIVEN, plus the sum of QUEUE_DEFICIT, modulo 2^32.
 
 At every pass boundary the next pass is chosen among the contexts that can
 start at once. In the rules below, S is the slot count of the code of a
@@ -855,10 +915,11 @@ up to four cycles old.
    ===================  ===========================================================
    Latency, priority    Always, except for a chased pass from the cycle in which
                         it is given up (section 8.3)
-   Any other            Its queue's deficit exceeds that of the queue of every
-                        other context that can start by more than S, at least one
-                        such context exists and none has priority, the pass in
-                        flight is below iter_cap, and no abort of its queue waits
+   Any other            Its code has S >= 9 x (14 + H), its queue's deficit
+                        exceeds that of the queue of every other context that can
+                        start by more than S, at least one such context exists and
+                        none has priority, the pass in flight is below iter_cap,
+                        and no abort of its queue waits
    ===================  ===========================================================
 
 PERF_HELD counts the held passes that start after at least one cycle in which
@@ -866,6 +927,9 @@ the pipeline was free and another context could have started. A held pass of
 the default code costs 14 idle cycles, so back-to-back held passes issue 144 of
 every 158 cycles (91.1%), and a queue that holds one context can take more than
 every other pass and make up the passes it lost while its next job loaded.
+Back-to-back held passes issue S / (S + 14 + H), which is 90% or more exactly
+when S >= 9 x (14 + H), so a bulk context of a shorter code never holds (for
+example a code of 120 slots with H = 0, or 150 slots with H = 4).
 
 The token bucket level is a signed number of slots with eight fraction bits.
 Every cycle it gains BUCKET_RATE / 256 slots up to BUCKET_DEPTH, and every
@@ -927,7 +991,18 @@ The fair-share target applies to every backlogged queue in every window of
 
 Note that a queue of small weight is owed few passes in a window, and passes
 are charged whole over their 144 cycles, so its error can exceed 10% on pass
-and job granularity alone.
+and job granularity alone. The target is stated for hard jobs of about nine
+passes. A soft job capped at 60 iterations runs 61 passes, more than a queue
+that takes turns on a shared context is owed in a window, so such a queue
+misses on job granularity whatever the scheduler does.
+
+Two cases need a wider reading of rule 2. A queue whose firmware submits each
+job only after the status of the previous one (a closed loop) never has a
+descriptor waiting for a whole window, so it counts as backlogged while it has
+a job outstanding or one still to be submitted. A latency-class queue kept
+backlogged beside bulk queues is measured against the token bucket instead
+(section 8.2), and the bulk queues are then measured for share among
+themselves.
 
 8.5 Latency Bound
 -----------------

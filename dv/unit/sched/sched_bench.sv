@@ -11,6 +11,9 @@ module sched_bench
     parameter int              CYCLES       = 30000,
     parameter int unsigned     LATENCY_MASK = 0,
     parameter int              QUANTUM      = 8,
+    parameter int              CREDIT_LIMIT = 48,
+    parameter int              DEBT_LIMIT   = 32,
+    parameter int              GRACE        = 400,
     parameter int              RATE         = 0,
     parameter int              DEPTH        = 0,
     parameter int              CHUNKS       = 6,
@@ -20,14 +23,20 @@ module sched_bench
     parameter int              SOFT_PCT     = 0,
     parameter int              BAD_PPM      = 0,
     parameter int              FAIL_PPM     = 0,
-    parameter int              ABORT_PPM    = 0
+    parameter int              ABORT_PPM    = 0,
+    parameter int              SLOTS0       = 0,
+    parameter int              SLOTS1       = 0,
+    parameter int              HOLD0        = 0,
+    parameter int              HOLD1        = 0,
+    parameter bit              EVERY_CASE   = 1'b1
 ) (
     input  logic clk_i,
     input  logic rst_ni,
     output logic done_o,
     output int   passed_o,
     output int   failed_o,
-    output int   abort_seen_o[10]
+    output int   abort_seen_o[10],
+    output int   tier_seen_o [ 4]
 );
 
   // Bench integers are wider than the fields they fill, and only some fields
@@ -49,9 +58,15 @@ module sched_bench
   localparam int NO_VERSION = -1;
   localparam int VOID_VERSION = -2;
   localparam int WEIGHTS = 9;
-  localparam int WAIT_CAP = 1024;
+  localparam int GRACE_STEP = 64;
+  localparam longint ISSUED_TOP = (longint'(1) << (QUANTUM_W + WEIGHT_W + 5)) - 1;
   localparam int TIER = 1 << 20;
   localparam int RESERVE_PPM = 1000;
+
+  // Admission tiers: eligibility 4 x B x weight >= F4 x Wb, the credit limit
+  // of a waiting queue, and the code size below which a bulk pass never holds
+  localparam int F4 = 4;
+  localparam int NO_TIER = 4;
 
   // The credit table of qld_share refreshes one queue a cycle from its reset
   // values, and rounds repeat while no queue holds a context, so descriptors
@@ -339,11 +354,20 @@ module sched_bench
   // Fair-share reference
   longint     ref_deficit          [NUM_QUEUES];
   bit         ref_backlog_q        [NUM_QUEUES];
-  bit         ref_backlog_prev_q   [NUM_QUEUES];
   bit         ref_round_q;
   longint     ref_gain_q           [NUM_QUEUES];
   longint     ref_granted;
   longint     ref_forfeited;
+  longint     ref_forgiven;
+  longint     ref_weight_sum_q;
+  longint     ref_span_q;
+  bit         ref_span_live_q;
+  longint     ref_issued_q;
+  longint     ref_spent_q;
+  int         ref_prescale_q;
+  int         ref_idle_steps_q     [NUM_QUEUES];
+  bit         ref_due_q            [NUM_QUEUES];
+  bit         ref_settled_q        [NUM_QUEUES];
   longint     ref_charged          [NUM_QUEUES];
   bit         ref_ev_issue;
   int         ref_ev_queue;
@@ -373,6 +397,8 @@ module sched_bench
   int         seen_cancel;
   int         seen_round;
   int         seen_forfeit;
+  int         seen_forgiven;
+  int         seen_grace_end;
   int         seen_latency_pick;
   int         seen_from_s;
   int         seen_hold;
@@ -403,12 +429,23 @@ module sched_bench
   bit         bulk_reserved_pop;
   int         seen_bulk_reserved;
   int         seen_reserve_set;
-  bit         ref_holder_q         [NUM_QUEUES];
   bit         hist_ready_ctx       [   HISTORY] [   NUM_CTX];
   ctx_state_e hist_state           [   HISTORY] [   NUM_CTX];
   int         hist_held_count      [   HISTORY] [NUM_QUEUES];
   int         pop_queue;
   bit         void_pending         [   NUM_CTX];
+
+  // Tier reference: flags as the rules define them, histories for the pick
+  bit         ref_displaced_any    [NUM_QUEUES];
+  bit         ref_displaced_all    [NUM_QUEUES];
+  int         load_admit_queue;
+  bit         hist_entitled        [   HISTORY] [NUM_QUEUES];
+  bit         hist_displaced_any   [   HISTORY] [NUM_QUEUES];
+  bit         hist_displaced_all   [   HISTORY] [NUM_QUEUES];
+  bit         hist_idle            [   HISTORY];
+  bit         hist_hold_code       [   HISTORY];
+  int         seen_tier            [         4];
+  int         seen_bulk_hold;
 
   function automatic int version(int job, int pass);
     return job * 256 + pass;
@@ -581,18 +618,145 @@ module sched_bench
   endfunction
 
   // ---------------------------------------------------------------------------
+  // Admission tiers
+  // ---------------------------------------------------------------------------
+  // Best and worst tier of a bulk queue over the register ages the pick of
+  // the admission seen now may use: heads, contexts and displaced flags two
+  // cycles back, the credit limit three or four, entitlement two to nine. The
+  // displaced flag is followed twice, with a queue owed credit at any and at
+  // every deficit age of one to three, so both bound the flag of the RTL.
+  function automatic void tier_range(int q, output int best, output int worst);
+    int old2;
+    int t;
+    bit holds;
+    bit limit;
+    bit displaced;
+    old2  = (cycle + HISTORY - 2) % HISTORY;
+    holds = hist_held_count[old2][q] != 0;
+    best  = NO_TIER;
+    worst = 0;
+    for (int age_e = 2; age_e <= 9; age_e++) begin
+      for (int age_l = 3; age_l <= 4; age_l++) begin
+        for (int any = 0; any < 2; any++) begin
+          limit = ref_deficit_hist[(cycle+HISTORY-age_l)%HISTORY][q] >= CREDIT_LIMIT;
+          displaced = any ? hist_displaced_any[old2][q] : hist_displaced_all[old2][q];
+          if (hist_entitled[(cycle+HISTORY-age_e)%HISTORY][q] && !holds) t = 1;
+          else if (displaced || (limit && !holds)) t = 2;
+          else t = 3;
+          best  = (t < best) ? t : best;
+          worst = (t > worst) ? t : worst;
+        end
+      end
+    end
+  endfunction
+
+  // Entitlement and displaced flags as the rules state them. Heads are those
+  // driven for this cycle, and the admission is the one seen now.
+  task automatic track_tiers(int h);
+    int bulk_ctx;
+    int sum;
+    int taken;
+    bit holds          [NUM_QUEUES];
+    bit owed_any;
+    bit owed_all;
+    bit owed;
+    bit backlogged     [NUM_QUEUES];
+    bit eligible       [NUM_QUEUES];
+    bit holding;
+    bit admitted;
+    bit bulk_admission;
+
+    for (int q = 0; q < NUM_QUEUES; q++) holds[q] = 1'b0;
+    for (int c = 0; c < NUM_CTX; c++) begin
+      holding = ctx_info[c].state == CTX_LOADING || ctx_info[c].state == CTX_READY
+          || ctx_info[c].state == CTX_DECODING;
+      if (holding) holds[int'(ctx_info[c].queue)] = 1'b1;
+    end
+    for (int q = 0; q < NUM_QUEUES; q++) backlogged[q] = head_valid[q] || holds[q];
+
+    // Eligible when 4 x B x weight >= F4 x Wb, entitled the first B - 1 of
+    // those, heaviest first and the lower index first
+    bulk_ctx = sched_cfg.reserve ? NUM_CTX - 1 : NUM_CTX;
+    sum = 0;
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      if (backlogged[q] && !is_latency(q)) sum += weights[q];
+    end
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      eligible[q] = backlogged[q] && !is_latency(q) && 4 * bulk_ctx * weights[q] >= F4 * sum;
+      hist_entitled[h][q] = 1'b0;
+    end
+    taken = 0;
+    for (int w = 255; w >= 1; w--) begin
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        if (eligible[q] && weights[q] == w && taken < bulk_ctx - 1) begin
+          hist_entitled[h][q] = 1'b1;
+          taken++;
+        end
+      end
+    end
+
+    // Flags held in this cycle, then their change at its end
+    bulk_admission = load_admit_queue >= 0 && !is_latency(load_admit_queue);
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      hist_displaced_any[h][q] = ref_displaced_any[q];
+      hist_displaced_all[h][q] = ref_displaced_all[q];
+      admitted = (load_admit_queue == q);
+      owed_any = 1'b0;
+      owed_all = 1'b1;
+      for (int age = 1; age <= 3; age++) begin
+        owed = ref_deficit_hist[(cycle+HISTORY-age)%HISTORY][q] > 0;
+        owed_any |= owed;
+        owed_all &= owed;
+      end
+      ref_displaced_any[q] = (ref_displaced_any[q] && backlogged[q] && !admitted)
+          || (bulk_admission && !admitted && !is_latency(q) && owed_any && head_valid[q] &&
+          !holds[q]);
+      ref_displaced_all[q] = (ref_displaced_all[q] && backlogged[q] && !admitted)
+          || (bulk_admission && !admitted && !is_latency(q) && owed_all && head_valid[q] &&
+          !holds[q]);
+    end
+    load_admit_queue = -1;
+  endtask
+
+  // A bulk pass is held only on a code of S >= 9 x (14 + H) slots. The
+  // pipeline was held when it was free in the last cycle, a context surely
+  // could start there, and no pass started. Latency priority can hold the
+  // pipeline too, so only builds without a latency queue are checked.
+  function automatic bit code_holds(int code);
+    return code_slots[code] >= 9 * (14 + ((code == 0) ? HOLD0 : HOLD1));
+  endfunction
+
+  task automatic check_held(int h);
+    int prev;
+    bit other;
+    prev  = (cycle + HISTORY - 1) % HISTORY;
+    other = 1'b0;
+    for (int c = 0; c < NUM_CTX; c++) other = other || hist_ready_ctx[prev][c];
+    if (LATENCY_MASK == 0 && cycle > 0 && hist_idle[prev] && other && !pass_start) begin
+      seen_bulk_hold++;
+      check(hist_hold_code[prev], "pipeline held for a bulk context whose code is too short");
+    end
+    hist_hold_code[h] = 1'b0;
+    for (int c = 0; c < NUM_CTX; c++) begin
+      if (ctx_job[c] < 0 || !awaiting(c)) continue;
+      if (!jobs[ctx_job[c]].latency && code_holds(jobs[ctx_job[c]].code)) hist_hold_code[h] = 1'b1;
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Reset of the models
   // ---------------------------------------------------------------------------
   task automatic model_reset();
     for (int q = 0; q < NUM_QUEUES; q++) begin
       fifo[q].delete();
-      next_seq[q]           = 0;
-      ref_deficit[q]        = 0;
-      ref_backlog_q[q]      = 1'b0;
-      ref_holder_q[q]       = 1'b0;
-      ref_backlog_prev_q[q] = 1'b0;
-      ref_gain_q[q]         = 0;
-      ref_charged[q]        = 0;
+      next_seq[q]         = 0;
+      ref_deficit[q]      = 0;
+      ref_backlog_q[q]    = 1'b0;
+      ref_gain_q[q]       = 0;
+      ref_idle_steps_q[q] = 0;
+      ref_due_q[q]        = 1'b0;
+      ref_settled_q[q]    = 1'b1;
+      ref_charged[q]      = 0;
     end
     for (int c = 0; c < NUM_CTX; c++) begin
       ctx_job[c]      = -1;
@@ -616,6 +780,22 @@ module sched_bench
     done_reason.delete();
     pop_queue = -1;
     for (int c = 0; c < NUM_CTX; c++) void_pending[c] = 1'b0;
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      ref_displaced_any[q] = 1'b0;
+      ref_displaced_all[q] = 1'b0;
+    end
+    for (int i = 0; i < HISTORY; i++) begin
+      hist_idle[i]      = 1'b0;
+      hist_hold_code[i] = 1'b0;
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        hist_entitled[i][q]  = 1'b0;
+        hist_displaced_any[i][q] = 1'b0;
+        hist_displaced_all[i][q] = 1'b0;
+      end
+    end
+    for (int k = 0; k < 4; k++) seen_tier[k] = 0;
+    seen_bulk_hold     = 0;
+    load_admit_queue   = -1;
     sq_active          = 1'b0;
     sq_slot            = '0;
     sq_slot_void       = 1'b0;
@@ -645,6 +825,13 @@ module sched_bench
     ref_round_q        = 1'b0;
     ref_granted        = 0;
     ref_forfeited      = 0;
+    ref_forgiven       = 0;
+    ref_weight_sum_q   = 0;
+    ref_span_q         = 0;
+    ref_span_live_q    = 1'b0;
+    ref_issued_q       = 0;
+    ref_spent_q        = 0;
+    ref_prescale_q     = 0;
     ref_ev_issue       = 1'b0;
     ref_ev_queue       = 0;
     ref_ev_latency     = 1'b0;
@@ -666,6 +853,8 @@ module sched_bench
     for (int i = 0; i < HISTORY; i++) hist_reserve[i] = 1'b1;
     sched_cfg.reserve    = 1'b1;
     seen_forfeit         = 0;
+    seen_forgiven        = 0;
+    seen_grace_end       = 0;
     seen_latency_pick    = 0;
     seen_from_s          = 0;
     seen_hold            = 0;
@@ -724,8 +913,8 @@ module sched_bench
   endtask
 
   initial begin
-    code_slots[0] = between(6, 14);
-    code_slots[1] = between(1, 4);
+    code_slots[0] = (SLOTS0 != 0) ? SLOTS0 : between(6, 14);
+    code_slots[1] = (SLOTS1 != 0) ? SLOTS1 : between(1, 4);
     for (int q = 0; q < NUM_QUEUES; q++) weights[q] = between(1, 8);
 
     for (int q = 0; q < NUM_QUEUES; q++) begin
@@ -739,6 +928,7 @@ module sched_bench
       code_cfg[k].cols   = COL_W'(code_slots[k]);
       code_cfg[k].slots  = NSLOT_W'(code_slots[k]);
       code_cfg[k].rows   = ROW_W'(4);
+      code_cfg[k].hold   = HOLD_W'((k == 0) ? HOLD0 : HOLD1);
     end
     sched_cfg.quantum      = QUANTUM_W'(QUANTUM);
     sched_cfg.bucket_rate  = TOKEN_W'(RATE);
@@ -746,6 +936,9 @@ module sched_bench
     sched_cfg.stall_passes = STALL_W'(STALL);
     sched_cfg.load_timeout = TIMEOUT_W'(65536);
     sched_cfg.reserve      = 1'b1;
+    sched_cfg.credit_limit = SHARE_LIMIT_W'(CREDIT_LIMIT);
+    sched_cfg.debt_limit   = SHARE_LIMIT_W'(DEBT_LIMIT);
+    sched_cfg.grace        = GRACE_W'(GRACE);
 
     passed                 = 0;
     failed                 = 0;
@@ -788,9 +981,11 @@ module sched_bench
     observe_done();
     observe_release();
     drive_queues(h);
+    track_tiers(h);
     observe_sreq();
     drive_counters();
     drive_loads();
+    check_held(h);
     drive_sequencer(h);
     drive_pipeline(h);
     drive_bank_s(h);
@@ -829,6 +1024,10 @@ module sched_bench
     int old2;
     int old4;
     int key;
+    int popped_best;
+    int popped_worst;
+    int best;
+    int worst;
     old1   = (cycle + HISTORY - 1) % HISTORY;
     old2   = (cycle + HISTORY - 2) % HISTORY;
     old4   = (cycle + HISTORY - 4) % HISTORY;
@@ -848,6 +1047,7 @@ module sched_bench
 
     job = fifo[popped][0];
     pop_queue = popped;
+    if (admit_valid) load_admit_queue = popped;
     check(admit_valid == !(jobs[job].head_reason != REASON_NONE || jobs[job].aborted), $sformatf(
           "admission of job %0d (reason %0d, aborted %0d) with admit_valid %0d",
           job,
@@ -874,11 +1074,39 @@ module sched_bench
       end
     end
 
-    // Largest admission key first within the class. The quotient of a queue
-    // is refreshed once every NUM_QUEUES cycles, so only a candidate that is
-    // ahead for every deficit age in that span is surely ahead.
+    // A bulk head of a better tier goes first. Tiers are judged over the
+    // ages the pick may see, so only a queue surely in a better tier than the
+    // one admitted is an error.
+    if (!jobs[job].latency) begin
+      tier_range(popped, popped_best, popped_worst);
+      if (admit_valid && popped_best == popped_worst) begin
+        seen_tier[popped_best]++;
+        seen_tier[0] += (popped_best == 2 && !hist_displaced_any[old2][popped]);
+      end
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        if (q == popped || !hist_bulk_ready[old2][q]) continue;
+        tier_range(q, best, worst);
+        check(worst >= popped_best, $sformatf(
+              "queue %0d (tier %0d to %0d) admitted ahead of queue %0d (tier %0d to %0d)",
+              popped,
+              popped_best,
+              popped_worst,
+              q,
+              best,
+              worst
+              ));
+      end
+    end
+
+    // Largest admission key first within the class and tier. The quotient of
+    // a queue is refreshed once every NUM_QUEUES cycles, so only a candidate
+    // that is ahead for every deficit age in that span is surely ahead.
     key = admission_key_range(popped, 1'b1);
     for (int q = 0; q < NUM_QUEUES; q++) begin
+      if (!jobs[job].latency) begin
+        tier_range(q, best, worst);
+        if (popped_best != popped_worst || best != worst || best != popped_best) continue;
+      end
       if (q != popped && (jobs[job].latency ? hist_latency_ready[old2][q]
                                             : hist_bulk_ready[old2][q])) begin
         check(admission_key_range(q, 1'b0) <= key, $sformatf(
@@ -1256,6 +1484,7 @@ module sched_bench
     end
 
     seq_ready_next = !(sq_active && !pass_end);
+    hist_idle[h]   = seq_ready_next && !pass_start;
     give_up_now    = give_up;
     slot           = sq_slot;
     abandon_valid  = sq_abandon;
@@ -1604,14 +1833,13 @@ module sched_bench
 
   task automatic check_accounting(int h);
     bit     backlog        [NUM_QUEUES];
-    bit     holder         [NUM_QUEUES];
-    longint owed_before    [NUM_QUEUES];
-    longint room;
-    bit     leave          [NUM_QUEUES];
-    bit     positive       [NUM_QUEUES];
+    bit     expire         [NUM_QUEUES];
+    bit     due            [NUM_QUEUES];
+    bit     graced         [NUM_QUEUES];
+    bit     charge;
     bit     round_next;
-    bit     any_backlog;
-    bit     any_positive;
+    longint settled;
+    longint weight_sum;
     int     occupied_count;
     int     issue_job;
     longint next_level;
@@ -1649,20 +1877,24 @@ module sched_bench
           snap_count[4],
           snap_count[5]
           ));
-      check(perf.granted == PERF_W'(snap_count[6]) && perf.forfeit == PERF_W'(snap_count[7]),
-            $sformatf(
-            "granted %0d forfeited %0d, expected %0d %0d",
-            perf.granted,
-            perf.forfeit,
-            snap_count[6],
-            snap_count[7]
-            ));
+      check(
+          perf.granted == PERF_W'(snap_count[6]) && perf.forfeit == PERF_W'(snap_count[7])
+              && perf.forgiven == PERF_W'(snap_count[9]),
+          $sformatf(
+          "granted %0d forfeited %0d forgiven %0d, expected %0d %0d %0d",
+          perf.granted,
+          perf.forfeit,
+          perf.forgiven,
+          snap_count[6],
+          snap_count[7],
+          snap_count[9]
+          ));
     end
 
     // Credit conservation within one snapshot, as software sees it
     begin
       logic [PERF_W-1:0] sum;
-      sum = perf.forfeit;
+      sum = perf.forfeit - perf.forgiven;
       for (int q = 0; q < NUM_QUEUES; q++) sum = sum + charged[q] + deficit[q];
       check(perf.granted == sum, "credit not conserved in the snapshot");
     end
@@ -1677,57 +1909,77 @@ module sched_bench
       for (int r = 0; r < 6; r++) snap_count[r] = ref_count[r];
       snap_count[6] = ref_granted;
       snap_count[7] = ref_forfeited;
+      snap_count[9] = ref_forgiven;
     end
 
     // Backlog as defined: a head waiting or a job admitted and not decided
     for (int q = 0; q < NUM_QUEUES; q++) begin
       backlog[q] = fifo[q].size() != 0;
-      holder[q]  = 1'b0;
     end
     for (int c = 0; c < NUM_CTX; c++) begin
       if (ctx_info[c].state == CTX_LOADING || ctx_info[c].state == CTX_READY
           || ctx_info[c].state == CTX_DECODING) begin
         backlog[int'(ctx_info[c].queue)] = 1'b1;
-        holder[int'(ctx_info[c].queue)]  = 1'b1;
       end
     end
 
-    // Rounds and deficits, with the registers of qld_share
-    any_backlog  = 1'b0;
-    any_positive = 1'b0;
-    for (int q = 0; q < NUM_QUEUES; q++) begin
-      positive[q] = ref_deficit[q] > 0;
-      leave[q]    = ref_backlog_prev_q[q] && !ref_backlog_q[q];
-      any_backlog = any_backlog || ref_backlog_q[q];
-      any_positive = any_positive || (ref_holder_q[q] && positive[q]);
-      owed_before[q] = ref_deficit[q];
-    end
-    round_next = any_backlog && !any_positive && !ref_round_q;
-
+    // Rounds, limits and grace, with the registers of qld_share. A round is
+    // due once QUANTUM x W slots have issued, W and its product being
+    // registered one after the other. Idle time counts in 64-cycle steps, and
+    // a queue within its grace is credited as if backlogged.
+    round_next = ref_span_live_q && !ref_round_q && ref_issued_q >= ref_span_q;
     seen_round += round_next;
     for (int q = 0; q < NUM_QUEUES; q++) begin
-      if (leave[q] && positive[q]) begin
-        seen_forfeit++;
-        ref_forfeited += ref_deficit[q];
-        ref_deficit[q] = 0;
-      end
-      ref_deficit[q] += ref_gain_q[q];
+      due[q] = !ref_backlog_q[q] && (GRACE == 0 ||
+                                     ref_idle_steps_q[q] > (GRACE + GRACE_STEP - 1) / GRACE_STEP);
+      expire[q] = ref_due_q[q] && !ref_backlog_q[q];
+      graced[q] = !ref_backlog_q[q] && !ref_settled_q[q] && !due[q] && !ref_due_q[q];
+      charge = ref_ev_issue && ref_ev_queue == q;
+      settled = ref_deficit[q] + ref_gain_q[q] - charge;
       ref_granted += ref_gain_q[q];
-      if (ref_ev_issue && ref_ev_queue == q) begin
-        ref_deficit[q]--;
-        ref_charged[q]++;
+      if (charge) ref_charged[q]++;
+      if (expire[q]) begin
+        if (settled != 0) seen_grace_end++;
+        if (settled > 0) ref_forfeited += settled;
+        if (settled < 0) ref_forgiven -= settled;
+        ref_deficit[q] = 0;
+      end else if (charge && settled < -DEBT_LIMIT) begin
+        seen_forgiven++;
+        ref_forgiven++;
+        ref_deficit[q] = settled + 1;
+      end else if (settled > CREDIT_LIMIT) begin
+        seen_forfeit++;
+        ref_forfeited += settled - CREDIT_LIMIT;
+        ref_deficit[q] = CREDIT_LIMIT;
+      end else begin
+        ref_deficit[q] = settled;
       end
     end
+    weight_sum = 0;
     for (int q = 0; q < NUM_QUEUES; q++) begin
-      // A queue that holds no context gains up to WAIT_CAP less its positive deficit
-      room = WAIT_CAP - (owed_before[q] < 0 ? 0 : (owed_before[q] > WAIT_CAP ? WAIT_CAP : owed_before[q]));
-      ref_gain_q[q] = (round_next && backlog[q]) ?
-          (holder[q] || credit(q) <= room ? credit(q) : room) : 0;
-      ref_holder_q[q] = holder[q];
-      ref_backlog_prev_q[q] = ref_backlog_q[q];
+      if (ref_backlog_q[q] || graced[q]) weight_sum += weights[q];
+      if (ref_backlog_q[q]) begin
+        ref_idle_steps_q[q] = 0;
+      end else if (ref_prescale_q == GRACE_STEP - 1) begin
+        ref_idle_steps_q[q]++;
+      end
+      ref_gain_q[q] = (round_next && (backlog[q] || graced[q])) ? credit(q) : 0;
+      if (ref_backlog_q[q]) begin
+        ref_settled_q[q] = 1'b0;
+      end else if (expire[q]) begin
+        ref_settled_q[q] = 1'b1;
+      end
+      ref_due_q[q] = due[q];
       ref_backlog_q[q] = backlog[q];
       ref_deficit_hist[h][q] = int'(ref_deficit[q]);
     end
+    ref_prescale_q = (ref_prescale_q + 1) % GRACE_STEP;
+    if (ref_ev_issue && ref_issued_q != ISSUED_TOP) ref_issued_q++;
+    ref_issued_q -= ref_spent_q;
+    ref_spent_q = round_next ? ref_span_q : 0;
+    ref_span_q = longint'(QUANTUM) * ref_weight_sum_q;
+    ref_span_live_q = ref_weight_sum_q != 0;
+    ref_weight_sum_q = weight_sum;
     ref_round_q = round_next;
 
     // Counters of the previous cycle's events
@@ -1912,13 +2164,15 @@ module sched_bench
             ));
       check(jobs.size() > 20, "too few jobs in the run");
       check(
-          seen_chase > 0 && seen_abandon > 0 && (NUM_CTX < 3 || seen_restore > 0) && seen_take > 0
-            && seen_cancel > 0 && seen_round > 0 && seen_forfeit > 0 && seen_from_s > 0
+          !EVERY_CASE || seen_chase > 0 && seen_abandon > 0 && (NUM_CTX < 3 || seen_restore > 0)
+            && seen_take > 0 && seen_cancel > 0 && seen_round > 0 && seen_forfeit > 0
+            && seen_forgiven > 0 && seen_grace_end > 0 && seen_from_s > 0
             && seen_bulk_reserved > 0 && seen_reserve_set > 0
             && (RATE == 0 || (seen_latency_pick > 0 && seen_hold > 0)),
           "a scheduling case was never reached");
+      check(code_holds(0) == 1'b0 || seen_bulk_hold > 0, "no held pass on a code that may hold");
       check(
-          (STALL == 0 || seen_stall > 0) && (SOFT_PCT == 0 || seen_soft > 0)
+          !EVERY_CASE || (STALL == 0 || seen_stall > 0) && (SOFT_PCT == 0 || seen_soft > 0)
               && (BAD_PPM == 0 || seen_bad > 0)
               && (FAIL_PPM == 0 || (seen_fail > 0 && seen_fail_chase > 0)),
           "a termination or load failure case was never reached");
@@ -1934,20 +2188,25 @@ module sched_bench
           seen_abort_done,
           seen_abort_sent
       };
+      tier_seen_o = '{seen_tier[1], seen_tier[2], seen_tier[0], seen_bulk_hold};
       done_o = 1'b1;
       passed_o = passed;
       failed_o = failed;
       $display(
-          "sched[%0d ctx %0d queues]: %0d jobs in %0d cycles, %0d chased passes, %0d given up, %0d restores, %0d takes, %0d cancels, %0d rounds, %0d forfeits, %0d latency picks, %0d held, %0d from S",
+          "sched[%0d ctx %0d queues]: %0d jobs in %0d cycles, %0d chased passes, %0d given up, %0d restores, %0d takes, %0d cancels, %0d rounds, %0d forfeits, %0d forgiven, %0d grace ends, %0d latency picks, %0d held, %0d from S",
           NUM_CTX, NUM_QUEUES, jobs.size(), cycle, seen_chase, seen_abandon, seen_restore,
-          seen_take, seen_cancel, seen_round, seen_forfeit, seen_latency_pick, seen_hold,
-          seen_from_s);
+          seen_take, seen_cancel, seen_round, seen_forfeit, seen_forgiven, seen_grace_end,
+          seen_latency_pick, seen_hold, seen_from_s);
       $display(
           "sched[%0d ctx %0d queues]: %0d stalled, %0d soft, %0d bad, %0d failed loads (%0d chased), aborts: %0d queued, %0d admitted, %0d loading, %0d ready, %0d staged, %0d draining, %0d restoring, %0d in flight, %0d done, %0d sending, reserve: %0d bulk admissions to the highest context, %0d cycles set but not in effect",
           NUM_CTX, NUM_QUEUES, seen_stall, seen_soft, seen_bad, seen_fail, seen_fail_chase,
           seen_abort_fifo, seen_abort_admit, seen_abort_loading, seen_abort_ready,
           seen_abort_staged, seen_abort_draining, seen_abort_restoring, seen_abort_flight,
           seen_abort_done, seen_abort_sent, seen_bulk_reserved, seen_reserve_set);
+      $display(
+          "sched[%0d ctx %0d queues]: admissions by tier: %0d entitled, %0d displaced (%0d at the credit limit), %0d by key, %0d cycles held for bulk passes",
+          NUM_CTX, NUM_QUEUES, seen_tier[1], seen_tier[2], seen_tier[0], seen_tier[3],
+          seen_bulk_hold);
     end
   endtask
 
