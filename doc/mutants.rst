@@ -479,6 +479,17 @@ qld_share to it.
    m36  qld_share.sv:232         datapath  and-or               top-z64c3-latency-soft  killed      Issue counters disagree
    ===  =======================  ========  ===================  ======================  ==========  ==========================================
 
+On the present tree, after credit per issued slot and the admission tiers,
+the seven rows of qld_sched, qld_admit and qld_share that are killed (m04,
+m08, m11, m13, m28, m32 and m36) were run again against their tests, each by
+make mutant-ID, and every one was killed, m04 again by the cycle watchdog.
+Their lines are now qld_sched.sv:342, 773, 164 and 658, qld_admit.sv:361 and
+qld_share.sv:598 and 230, and the line column of the table follows them, as it
+does for the rows of qld_intake, whose lines moved with the new registers. The
+seven equivalent rows were proved again by make mutants-record, which rewrote
+dv/mutants/proofs.tsv. The rows of qld_intake were not run again by hand, and
+make mutants-ci in .ci/run runs every row on each landing.
+
 4.2 Units
 ---------
 

@@ -250,19 +250,27 @@ after detailed route with extracted parasitics.
    ==========  =======  ==============  ===========  ===  ========  =======  ========  =======
    Unit        Commit   Reached         Routed nets  DRC  WC setup  WC hold  BC setup  BC hold
    ==========  =======  ==============  ===========  ===  ========  =======  ========  =======
-   qld_cnu     07eeaed  Global route    -            -    -         -        -         -
-   qld_vnu     07eeaed  Global route    -            -    -         -        -         -
+   qld_cnu     afaaa2a  Global route    -            -    -         -        -         -
+   qld_vnu     afaaa2a  Passed          30,455       0    +418.2    +38.0    +995.8    +28.4
    qld_sched   976d18b  Passed          22,551       0    +67.1     +28.3    +672.9    +31.1
    qld_intake  4da5fa0  Passed          15,994       0    +291.4    +20.2    +736.6    +25.0
    qld_ctxmem  040c81e  Detailed route  -            -    -         -        -         -
    qld_perm    4da5fa0  Passed          10,888       0    +976.5    +0.5     +1276.6   +12.1
-   qld_seq     07eeaed  Detailed route  -            -    -         -        -         -
+   qld_seq     afaaa2a  Passed          11,257       0    +360.1    +41.2    +633.6    +28.3
    qld_out     76325d2  Passed          3,234        0    +975.9    +43.6    +1287.2   +36.9
    qld_llrmap  76325d2  Passed          3,835        0    +703.7    +42.6    +789.1    +30.3
    ==========  =======  ==============  ===========  ===  ========  =======  ========  =======
 
-Every unit that finished met each criterion of section 1. The four runs of
-040c81e and 07eeaed did not finish in the time available, and their rows give
+Every unit that finished met each criterion of section 1. The runs of
+qld_cnu, qld_vnu and qld_seq on commit afaaa2a were made on an otherwise
+lighter machine with the flow at normal priority, and the RTL of those three
+units is the same in the present tree, where qld_pkg gained only scheduler
+fields that they do not use. qld_vnu and qld_seq passed. The qld_cnu run was
+stopped after global route, because its detailed route needed more memory
+than was free beside the detailed route of qld_vnu, and its row gives the
+step it reached. Its global route gave +288.0 ps setup and +30.0 ps hold
+slack at WC on global-route parasitics, with 271 hold buffers. The run of
+040c81e (qld_ctxmem) did not finish in the time available, and its row gives
 the step that was running when the table was recorded. Table 7 gives the
 cells after synthesis, the run time and the peak memory of every row of Table
 6. The run time of a finished layout is summed over the step logs, and the
@@ -277,13 +285,14 @@ and from the log of the running step.
    ==========  ======  ======  ================  ================
    Unit        Cells   Macros  Run time          Peak memory
    ==========  ======  ======  ================  ================
-   qld_cnu     44,874  none    Over 2 h 0 min    1.0 GB so far
-   qld_vnu     28,639  none    Over 1 h 55 min   1.0 GB so far
+   qld_cnu     45,349  none    Stopped at 1 h 4  1.6 GB so far
+                               min
+   qld_vnu     28,639  none    2 h 33 min        9.7 GB
    qld_sched   19,280  none    1 h 54 min        6.7 GB
    qld_intake  13,181  none    34 min            5.3 GB
    qld_ctxmem  21,043  21      Over 2 h 20 min   1.0 GB so far
    qld_perm     8,041  none    42 min            3.8 GB
-   qld_seq      7,312  18      Over 2 h 5 min    5.8 GB so far
+   qld_seq      7,882  18      2 h 3 min         6.9 GB
    qld_out      2,575  none    9 min             1.8 GB
    qld_llrmap   2,866  none    10 min            3.4 GB
    ==========  ======  ======  ================  ================
@@ -293,19 +302,19 @@ load average of about 20 to 24 on eight cores. The flow runs under nice, so
 each of its processes got about a third of a core, and their run times are
 several times those of the earlier rows.
 
-At the common 40%, qld_seq went through placement, clock tree synthesis and
-global route. Its 18 code-table macros and their halos take about half of the
-core (the macros alone 31% of it and the standard cells 10%), and detailed
-placement after clock tree synthesis found a row for every cell, where the 50
-macros of 4da5fa0 had failed with DPL-0036. With hold repaired to +30 ps, the
-flow placed 258 hold buffers after clock tree synthesis and 320 after global
-route, and its metrics after global route give +75.8 ps setup and +9.1 ps hold
-slack on global-route parasitics. Detailed route had done 70% of its first
-pass when this table was recorded, so the row of Table 6 has no route or
-sign-off figures. The earlier layout of qld_seq at 25% (commit 76325d2, 8,825
-cells) passed with 12,662 routed nets, no DRC violation, +86.9 ps setup at WC
-and +6.0 ps hold at BC, after 720 hold buffers and a restart of detailed route
-when the kernel killed it at 5.1 GB.
+At the common 40%, qld_seq passed on commit afaaa2a. Its 18 code-table macros
+and their halos take about half of the core (the macros alone 31% of it and
+the standard cells 10%), and detailed placement after clock tree synthesis
+found a row for every cell, where the 50 macros of 4da5fa0 had failed with
+DPL-0036. Detailed route took 96 minutes over its optimization passes and
+ended with no violation. The earlier layout of qld_seq at 25% (commit
+76325d2, 8,825 cells) passed with 12,662 routed nets, no DRC violation, +86.9
+ps setup at WC and +6.0 ps hold at BC, after 720 hold buffers and a restart of
+detailed route when the kernel killed it at 5.1 GB.
+
+qld_vnu passed on commit afaaa2a with hold repaired to +30 ps. Its detailed
+route took 5,686 seconds and peaked at 9.7 GB, the largest memory
+of any unit that has finished.
 
 With the margin, the flow placed 33 hold buffers in qld_sched and one each in
 qld_out and qld_llrmap. qld_out and qld_llrmap were first laid out at commit
@@ -476,6 +485,45 @@ machine.
    qld_seq       8,986   1,180  50 fakeram7_64x28   +276.2    pass_start_i to a code-table address    19 s
    qld_out       6,395   1,166  none                +1092.9   ctx_info_i to the eligible vector       15 s
    ==========  =======  ======  ==================  ========  ======================================  ==========
+
+qld_sched was synthesized alone again by make synth-sched on three trees of
+the scheduler rework, given in Table 11. Commit afaaa2a holds the scheduler
+before credit per issued slot and the admission tiers, 83cf9b4 holds them
+with the summed bulk weight of qld_admit formed as a chain of adders, and
+4fb0a5e, whose RTL is that of the present tree, forms it as a balanced tree.
+The first figure for afaaa2a is the first of that tree at the default build,
+because its earlier runs were at the layout build only.
+
+.. table:: Table 11. qld_sched alone at the default build (make synth-sched)
+
+   ========  =======  ======  =========  ==================================================
+   Commit    Cells    Flops   WC setup   Worst paths
+   ========  =======  ======  =========  ==================================================
+   afaaa2a   53,264   5,763   +84.0      sched_cfg_i (BUCKET_RATE) to the bucket level of
+                                         qld_share. pass_result_i to at_cap_q +94.0
+   83cf9b4   70,463   7,755   -446.3     queue_cfg_i to the summed bulk weight of qld_admit
+                                         (174 endpoints failing). pass_result_i to
+                                         code_busy_o -182.7, sched_cfg_i to the bucket
+                                         level -151.0
+   4fb0a5e   70,328   7,755   -56.6      sched_cfg_i (BUCKET_RATE) to the bucket level of
+                                         qld_share (17 endpoints failing). pass_result_i to
+                                         code_busy_o +6.0
+   ========  =======  ======  =========  ==================================================
+
+The present RTL fails setup by 56.6 ps at WC before placement, on 17
+endpoints of the token-bucket level. The path starts at sched_cfg_i, whose SDC
+budget takes 30% of the period, and runs through the refill, the cap, the
+debit and the debt floor of the level in one cycle. The same path had +84.0 ps
+on afaaa2a, where the logic of the bucket is the same, so the difference comes
+from the mapping of the larger module. Registering BUCKET_RATE and the cap in
+qld_share would take the port budget off the path at the cost of one cycle of
+delay after a register write. That change has not been made, and the path is
+listed in the known issues. The worst paths from pass_result_i to the pass
+decision moved from -182.7 ps to +6.0 ps between the last two runs with no
+change to their logic, which shows how much the mapping of this module varies
+with the rest of it. The runs took 9 to 35 minutes on the loaded machine. The
+credit per issued slot and the admission tiers add about 17,000 cells and
+2,000 flops to qld_sched.
 
 qld_ctxmem holds the RAMs of one context. make synth-ctxmem maps them into 80
 fakeram7_128x64 and one fakeram7_256x256, which is 720,896 macro bits per

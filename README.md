@@ -9,11 +9,12 @@ queues are served by deficit-weighted fair share charged in decoder slots,
 with a latency class that has a reserved context and a token bucket. A C++
 reference model matches the RTL bit for bit.
 
-This tree is the candidate for release 1.0. It holds every feature of the
-requirements, but four unit layouts of make pnr have not finished and the
-present RTL has no coverage figures yet, so release 1.0 is not yet declared.
-The targets it misses and every other open item are listed in
-doc/known_issues.rst.
+This tree is the candidate for release 1.0, with the final fair-share
+scheduler. It holds every feature of the requirements, but the layouts of
+qld_cnu and qld_ctxmem have not finished, the full-size synthesis has not been
+run on the final RTL, and the scheduler fails setup at the default build before
+placement, so release 1.0 is not yet declared. The targets it misses and every
+other open item are listed in doc/known_issues.rst.
 
 ## Block Diagram
 
@@ -45,9 +46,12 @@ doc/known_issues.rst.
 - Sixteen queues of eight descriptors with per-queue order, a full vector on
   the descriptor port, descriptor checks and queue abort that frees only that
   queue's contexts.
-- Deficit-weighted fair share charged per issued slot, admission that keeps
-  each backlogged queue in a context where the contexts suffice, and held
-  passes that let a queue catch up the passes it lost at a job change.
+- Deficit-weighted fair share charged per issued slot and credited per issued
+  slot to every backlogged queue by weight, with deficits held within
+  programmable limits, a grace time for queues that empty between jobs, and
+  forfeited and forgiven counters.
+- Admission in entitled, displaced and key tiers, and held passes that let a
+  queue catch up the passes it lost at a job change.
 - A latency class with a reserved context (SCHED_CTRL, set at reset), a token
   bucket that a latency job may run into debt so it keeps priority to its end,
   and chasing of latency hard loads.
@@ -137,6 +141,7 @@ outside CI because of their length:
 | make mutants | Every row of the mutant table |
 | make mutants-record | The equivalence proofs of the mutant table, written to dv/mutants/proofs.tsv. make mutants-ci proves again only a row whose record no longer matches the tree |
 | make fer | FER of the model against the sum-product decoder |
+| make share-model | The pass-level model of the fair-share rules over every share scenario (doc/share_model.rst) |
 | make synth, make synth-layout | Synthesis and timing at the default and layout builds |
 | make pnr, make pnr-UNIT | Unit layouts at the layout build, then make gls |
 | make gls, make gls-top | The layout-build netlist in Icarus |
