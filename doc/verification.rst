@@ -243,15 +243,34 @@ dv/builds.mk. Table 5 lists them.
    top-share-even        z64c3      Fair share at 1:1, the bound asserted
    top-share-four-open   z64c4      Fair share at 4:2:1:1 with the reserve cleared, four bulk
                                     contexts, the bound asserted
-   top-share-binary-     z64c4      The same at 8:4:2:1 (known failure)
+   top-share-binary-     z64c4      The same at 8:4:2:1, the bound asserted
    open
    top-share-four-       z64c4      Fair share at 4:2:1:1 with the reserve set and an idle
    reserve                          latency queue, three bulk contexts, the bound asserted
                                     (known failure)
+   top-share-binary-     z64c4      8:4:2:1 with the reserve set and an idle latency queue,
+   reserve                          three bulk contexts, the bound asserted (known failure)
    top-share-team        z64c4      The team's weights with the reserve cleared, every job
                                     completes, the weight-4 and weight-8 queues asserted and
-                                    the weight-1 queues and every wait for a context reported
-                                    (known failure)
+                                    the weight-1 queues, every wait for a context and the
+                                    longest absence from one reported (known failure)
+   top-share-binary-c3   z64c3      8:4:2:1 on two bulk contexts, every job completes, shares
+                                    reported
+   top-share-team-flat   z64c4      Weights 4,4,4,4 and twelve of 1, every job completes,
+                                    shares reported
+   top-share-closed      z64c4      3:1 with each job submitted 100 cycles after the previous
+                                    status (--closed-loop), the bound asserted
+   top-share-short       z64c4      Code r867_z64 of 120 slots a pass, issue rate asserted in
+                                    every window, held passes counted
+   top-share-soft        z64c4      4:2:1:1 with soft jobs at cap 60, shares reported
+   top-share-latency-    z64c4      A backlogged latency queue beside 4:2:1 bulk queues, its
+   stream                           slots asserted within the bucket's allowance in every
+                                    window and the bulk shares asserted among themselves
+   top-share-class-      z64c4      Weight and class of busy queues rewritten in mid-traffic
+   change                           (--class-change), SHARE_LIMIT and SHARE_GRACE programmed,
+                                    every job bit-exact, shares reported
+   top-layout-rows4      layout_    Build of the qld_cnu layout (MAX_ROWS 4), code l420_z16,
+                         rows4      hard and soft jobs bit-exact
    top-latency           z64c3      Latency bound with bulk jobs at capped 60 iterations,
                                     asserted
    top-latency-shallow   z64c3      The same with BUCKET_DEPTH of one pass (144 slots)
@@ -302,10 +321,13 @@ The full target scenarios run outside CI as make target-util, target-share
 and target-latency at the default build, each of them failing on a miss that
 dv/tests/known_misses.txt does not list. make fer compares the model's
 soft-read FER with the sum-product reference (doc/fer.rst). Table 6 lists the
-scenarios added with the reserve control and held passes. The CI tests of
-Table 5 assert the same scenarios at Z = 64.
+scenarios added with the reserve control, held passes and the fair-share
+rework. The CI tests of Table 5 assert the same scenarios at Z = 64. make
+share-model runs the pass-level model of the fair-share rules over the same
+scenarios, and the fair-share model document sets its predictions beside the
+figures of these targets.
 
-.. table:: Table 6. Target scenarios of the reserve and held passes
+.. table:: Table 6. Target scenarios of the reserve, held passes and fair-share rework
 
    ===========================  ==================================================================
    make target                  Scenario
@@ -319,6 +341,20 @@ Table 5 assert the same scenarios at Z = 64.
                                 queues are asserted. A weight-1 queue is owed 3.9 passes a window
                                 and one pass is 26% of its share, so it misses by arithmetic, and
                                 its figures are reported only
+   target-share-binary-c3       8:4:2:1 on NUM_CTX 3 with the reserve set (two bulk contexts,
+                                z64c3 build), every job completes, shares reported
+   target-share-team-flat       Weights 4,4,4,4 and twelve of 1, every job completes, shares
+                                reported
+   target-share-closed          3:1 with each job submitted 100 cycles after the previous status
+   target-share-short           4:2:1:1 on three bulk contexts with code r867 (120 slots), issue
+                                rate asserted in every window, shares reported
+   target-share-soft            4:2:1:1 on three bulk contexts with SOFT3 and SOFT2 jobs at cap
+                                60, shares reported
+   target-share-latency-stream  A latency queue kept backlogged beside 4:2:1 bulk queues on three
+                                bulk contexts, latency slots within the bucket's allowance and
+                                bulk shares asserted
+   target-share-class-change    Weight and class of busy queues rewritten in mid-traffic, shares
+                                reported
    target-latency-hard-shallow  target-latency-hard with BUCKET_DEPTH 144
    target-latency-soft-shallow  target-latency-soft with BUCKET_DEPTH 144
    target-latency-restore       Three bulk contexts in turn, latency releases swept over the
