@@ -62,9 +62,9 @@ result of each row's tests and runs.
                                                                                                                   macro bits per context
                                                                                                                   (doc/synthesis.rst)
    10   Layout at Z = 64 cannot route in an hour        High      Layout runs at Z = 16, MAX_ROWS = 8, NUM_CTX =  lint-layout, elab-layout, top-layout,
-                                                                  2, unit by unit, with every RAM of that build   make synth-layout, make pnr-UNIT (six
-                                                                  over 1,024 bits in macros                       units pass on the present RTL, three
-                                                                                                                  not finished), make gls-top
+                                                                  2, unit by unit, with every RAM of that build   make synth-layout, make pnr-UNIT (seven
+                                                                  over 1,024 bits in macros                       units pass, two not finished), make
+                                                                                                                  gls-top
    11   A queue whose last job is decoding gets no      High      A queue counts as backlogged while it has a     unit-sched (backlog and forfeit rules
         credit, so its job waits behind backlogged                waiting descriptor or a job not yet decided,    against its reference)
         queues while holding a context                            and an idle queue forfeits only positive
@@ -179,7 +179,12 @@ result of each row's tests and runs.
         100% (make target-util), and at least 92.0% in every window of every share scenario
    9    make synth on the tree before the scheduler rework: 472,064 logical and 720,896 macro bits per
         context
-   10   @PNR@
+   10   make pnr-UNIT at the layout build (Z = 16, MAX_ROWS = 8): qld_vnu and qld_seq pass on RTL equal
+        to the present tree's, qld_perm, qld_out and qld_llrmap on RTL unchanged since their runs, and
+        qld_sched and qld_intake passed on the trees before the fair-share rework. qld_cnu (at MAX_ROWS
+        4) reached global route and qld_ctxmem detailed route, and neither has finished (known issues,
+        item 19). make synth ran at full size on the tree before the scheduler rework (known issues,
+        item 13)
    11   Passed (make test)
    12   Passed (make test)
    13   Passed. top-chase-pause issues 97.0% over the pause

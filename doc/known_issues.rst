@@ -13,19 +13,18 @@ names the make target that measured it.
    ===  ================================================  ==================================================================
    #    Item                                              Reason
    ===  ================================================  ==================================================================
-   1    Fair share misses 10% at 8:4:2:1 on four bulk     Table 2 gives every queue that misses. Two attempts at the
-        contexts, at 4:2:1:1 and 8:4:2:1 on three or two  admission and round rules were made with held passes in place,
-        bulk contexts, and for the weight-4 and weight-8  and Table 3 lists them with the earlier ones. At 8:4:2:1 the
-        queues of the team's run                          weight-1 queue is owed about nine passes a window, so one pass is
-                                                          11% of its share. On three or fewer bulk contexts the light
-                                                          queues take turns by whole jobs of about nine passes, and a queue
-                                                          admitted after a wait spends its saved credit in a burst. In the
-                                                          team's run every waiting queue reaches the 1,024-slot credit cap
-                                                          within a few rounds, so twelve weight-1 queues at the cap take a
-                                                          context ahead of a weight-8 queue whose job has just ended
+   1    Fair share misses 10% where the backlogged bulk   Table 2 gives every queue that misses. The rules were chosen on
+        queues outnumber the bulk contexts, and at        the pass-level model over 25 rule sets (doc/share_model.rst, Table
+        8:4:2:1 on four bulk contexts                     3) and built once in RTL, and Table 3 below lists the earlier
+                                                          attempts. Where queues outnumber the bulk contexts they take turns
+                                                          on a rotating context by whole jobs of about nine passes, so a
+                                                          turn lasts one job of 7 to 12 passes and the lightest queues swing
+                                                          by one or two passes a window, 11% to 26% of their share. At
+                                                          8:4:2:1 on four contexts the weight-1 queue is owed about nine
+                                                          passes a window, and one pass is 11% of its share
    2    Weight-1 queues of the team's run miss 10% by     A weight-1 queue of the sixteen (weights summing to 36) is owed
         arithmetic                                        3.9 passes a window, and one pass is 26% of its share. make
-                                                          target-share-team reports them (worst 172.9%, queue 11) and
+                                                          target-share-team reports them (worst 170.5%, queue 14) and
                                                           asserts only the weight-4 and weight-8 queues (design review row
                                                           7)
    3    Most chased passes are abandoned                  A chase issues a slot only once its column is written, so it
@@ -37,23 +36,31 @@ names the make target that measured it.
    4    An abandoned chase counts as occupied             The bubbles of a chase that is later given up fall in occupied
                                                           cycles, so one context occupied over a pause issues below the
                                                           91.1% budget (89.3% in top-chase-pause before the scheduler
-                                                          rework, not measured again). The figure is reported, not
-                                                          asserted. top-chase-pause-short reads 93.6% over twelve pauses,
-                                                          31.9 idle cycles a pause, within the 32 of the interface
-                                                          specification (section 8.3)
-   5    Several scheduling rules have had no              The plan's review of held passes and context turns covered the
-        independent review                                mechanisms, not the exact rules built: the admission of queues
-                                                          without a context first, the 1,024-slot job term of the key, the
-                                                          1,024-slot waiting cap, the held-pass comparison, the restore
-                                                          cancelled for a latency pass 0, the bucket fill on a
-                                                          BUCKET_DEPTH write and bulk jobs never chasing (interface
-                                                          specification, sections 8.1 to 8.3)
-   6    The held-pass comparison uses deficits up to      The pick compares saturated deficits that were registered for
-        four cycles old                                   the pass order, so a pass can be held, or not held, on a
-                                                          difference that has just changed (found by reasoning, not seen)
-   7    Bulk share under a stream of latency jobs is      Design review row 24 asks that the bucket's rate still limits
-        not measured                                      latency work over time. No scenario keeps the latency queue
-                                                          backlogged while bulk queues measure their share
+                                                          rework, not measured again). The figure is reported, not asserted.
+                                                          top-chase-pause-short reads 93.6% over twelve pauses, 31.9 idle
+                                                          cycles a pause, within the 32 of the interface specification
+                                                          (section 8.3)
+   5    Several scheduling rules have had no independent  The plan's reviews covered the mechanisms, not the exact rules
+        review                                            built. The values chosen on the pass-level model (QUANTUM 8,
+                                                          credit limit 640, debt limit 1,280, grace 2,048 cycles,
+                                                          eligibility at a whole bulk context), grace credit, the displaced
+                                                          flag set on queues owed credit rather than on queues whose job
+                                                          ended, the 1,024-slot job term of the admission key, the held-pass
+                                                          comparison, the restore cancelled for a latency pass 0, the bucket
+                                                          fill on a BUCKET_DEPTH write and bulk jobs never chasing
+                                                          (interface specification, sections 8.1 to 8.3) were chosen by the
+                                                          team alone
+   6    The held-pass comparison uses deficits up to      The pick compares saturated deficits that were registered for the
+        four cycles old                                   pass order, so a pass can be held, or not held, on a difference
+                                                          that has just changed (found by reasoning, not seen)
+   7    The per-window latency allowance is loose         The latency-stream scenario checks that a backlogged latency queue
+                                                          takes no more slots in a window than BUCKET_RATE / 256 x 20,000
+                                                          plus BUCKET_DEPTH plus one capped job. The job term covers a
+                                                          lasting excess, so in top-share-latency-stream the latency queue
+                                                          takes about 1.7 times the bucket rate in every window and still
+                                                          meets the allowance. Over the whole run it took 29,664 slots
+                                                          against 24,609 of refill and depth, which the harness reports but
+                                                          does not assert (found by the harness author)
    8    A pass of one slot is followed by one idle cycle  seq_ready_next_o is formed from registers alone, so the pick
                                                           cannot start a pass in the cycle that follows a one-slot pass.
                                                           Only a code of one block column has such a pass
@@ -67,27 +74,29 @@ names the make target that measured it.
                                                           circulant limits
    12   An APB read of the table of an enabled code slot  The sequencer grants table access only between slot fetches
         can wait up to one pass (about 297 cycles)
-   13   make synth is of the tree before the scheduler    make synth takes about three hours and 10.8 GB, because ABC maps
-        rework and takes about three hours                the whole block of 3,087,145 cells as one network on one core,
-                                                          and it was not run again. qld_admit, the admission, round,
-                                                          held-pass and bucket logic of qld_share and qld_sched, and the
-                                                          SCHED_STATUS read path are timed only at the layout build before
-                                                          placement (make synth-layout, +410.7 ps at WC). The paths most at
-                                                          risk at full size are the owed matrix into the pass pick, the
-                                                          debt product of the bucket and the deficit limit sums of
-                                                          qld_share_credit, which has not been synthesized at any build
+   13   make synth is of the tree before the scheduler    make synth at full size ran only on the tree before the scheduler
+        rework, and the reworked qld_sched fails setup    rework (commit 4da5fa0, 3,087,145 cells, +455.8 ps), because it
+        at the default build                              takes about three hours and 10.8 GB, with ABC mapping the whole
+                                                          block as one network on one core, and it was not run again. make
+                                                          synth-sched on the present RTL fails setup by 56.6 ps at WC before
+                                                          placement on 17 endpoints of the token-bucket level, on a path
+                                                          from sched_cfg_i (BUCKET_RATE) through the refill, cap, debit and
+                                                          debt floor in one cycle (synthesis results, section 3.5). The one
+                                                          fix made so far was to the summed bulk weight of admission (-446.3
+                                                          ps, now a balanced tree). Registering BUCKET_RATE and the cap in
+                                                          qld_share would take the port budget off the bucket path
    14   make elab runs at the layout and z64 builds in    Yosys takes about nine minutes on qld_cnu alone at Z = 256, so the
         CI                                                default build is checked by make elab-default outside CI
    15   qld_sched is proved only to 24 cycles, and the    k-induction of qld_sched needs invariants over the context table,
         credit totals of qld_share only to 7              bank S and the chase state, and its bounded run takes 10 to 17
                                                           minutes, so it is left out of make formal-ci. The carry-save
                                                           totals are proved at fixed weights 1 to 4, QUANTUM 8 and a free
-                                                          round span. Per-queue credit accounting and the deficit limits
-                                                          are proved without bound, and the identity is asserted in every
+                                                          round span. Per-queue credit accounting and the deficit limits are
+                                                          proved without bound, and the identity is asserted in every
                                                           simulation (make formal)
-   16   Context-memory isolation is proved in             Only the reads of qld_out and the pass commands of qld_sched are
-        qld_ctxmem under the tag contract of the units    proved to carry the owner's tag. qld_llrmap, qld_seq, qld_cnu and
-        that feed it                                      qld_vnu are checked in simulation only (found by reasoning)
+   16   Context-memory isolation is proved in qld_ctxmem  Only the reads of qld_out and the pass commands of qld_sched are
+        under the tag contract of the units that feed it  proved to carry the owner's tag. qld_llrmap, qld_seq, qld_cnu and
+                                                          qld_vnu are checked in simulation only (found by reasoning)
    17   qld_sched.sv holds about 690 lines of logic       The team splits a module past about 600 lines. Admission, bank S,
                                                           the stall state and the credit of qld_share are split out. The
                                                           pass candidates, pick and staging could leave qld_sched next
@@ -97,42 +106,56 @@ names the make target that measured it.
                                                           Icarus runs about ten cycles a second on the 181,453 cells of the
                                                           layout build. The routed unit netlists of make pnr are not
                                                           simulated
-   19   Four unit layouts have not finished on the        qld_cnu, qld_vnu, qld_ctxmem and qld_seq did not finish detailed
-        present RTL, so make pnr has not run to the       route on the shared machine (doc/synthesis.rst, section 3.3). The
-        end                                               best figures are global route for qld_ctxmem (+548.9 ps setup,
-                                                          +30.3 ps hold) and qld_seq (+75.8 ps setup, +9.1 ps hold) and
-                                                          clock tree synthesis for qld_cnu (+311.1 ps) and qld_vnu (+422.4
-                                                          ps). qld_sched passes on the present RTL (make pnr-sched, +67.1 ps
-                                                          setup at WC). qld_intake passed only on the tree before the
-                                                          scheduler rework. qld_perm, qld_out and qld_llrmap passed on RTL
+   19   Two unit layouts have not finished on the         qld_vnu and qld_seq passed on the present RTL (make pnr-vnu and
+        present RTL, so make pnr has not run to the end   pnr-seq, doc/synthesis.rst, section 3.3). qld_cnu at build
+                                                          layout_rows4 reached global route with +288.0 ps setup and +30.0
+                                                          ps hold slack at WC on global-route parasitics and 271 hold
+                                                          buffers, and was stopped before detailed route, because its
+                                                          detailed route needs more memory than the machine had free beside
+                                                          the qld_vnu route. qld_ctxmem was not run again, and its best
+                                                          figures are global route at commit 040c81e (+548.9 ps setup, +30.3
+                                                          ps hold). qld_cnu has had three attempts and qld_ctxmem two on RTL
+                                                          that holds any-row lanes, none finished. qld_sched and qld_intake
+                                                          passed on the trees before the fair-share rework and have not been
+                                                          laid out since. qld_perm, qld_out and qld_llrmap passed on RTL
                                                           that has not changed since
    20   qld_cnu is laid out at MAX_ROWS 4                 qld_cnu is 72,424 cells at the layout build (MAX_ROWS 8), too
                                                           large to route in the memory of the layout machine, so make
-                                                          pnr-cnu uses build layout_rows4 (44,874 cells). No simulation
-                                                          test runs at that build
-   21   The code tables of qld_seq are not yet shown to   Each table now takes nine fakeram7_128x64 macros, and qld_seq
-        lay out at the common utilization                 passed placement and global route at a 40% core, but its detailed
-                                                          route has not finished (make pnr-seq)
-   22   make coverage has no figures on the present RTL   The run on the reworked scheduler did not finish in the time
-                                                          available, so the per-unit table of doc/verification.rst (section
-                                                          6) is that of the tree before the rework, where every unit had
-                                                          at least 90% of lines and branches, and qld_admit has no figure
+                                                          pnr-cnu uses build layout_rows4. top-layout-rows4 runs that build
+                                                          in CI on code l420_z16 (4 x 20, weight-3 columns), because no
+                                                          weight-4 code of four block rows without 4-cycles was found at Z =
+                                                          16, so columns of four circulants are not simulated at MAX_ROWS 4
+   21   The closed-loop share target holds only for a     A queue whose firmware submits each job after the status of the
+        short firmware turnaround                         previous one holds one job at a time. With one job in flight the
+                                                          weight-3 queue of 3:1 can take at most 1,330 / (1,330 + 0.91 x
+                                                          (305 + T)) of the slots for a turnaround of T cycles, below its
+                                                          72.5% once T passes about 250 cycles, whatever the rules. make
+                                                          share-model gives 13% to 21% at T = 200. make target-share-closed
+                                                          and top-share-closed run T = 100 (5.2% and 8.5%)
+   22   PENDING                                           PENDING
    23   make coverage runs outside CI                     It needs about 7,000 CPU seconds, nearly all of it compiling
                                                           instrumented C++, which is about an hour on two cores
-   24   Cover point cp_class_change_busy is not hit       No harness option changes the class of a queue that holds jobs.
-                                                          The harness programs each class once before traffic
-   25   .ci/run is not shown to finish within an hour     Before the proof record, .ci/run passed in 4,604 s on a fresh
-        on two cores                                      clone pinned to two otherwise idle cores (taskset -c 0,1): make
-                                                          lint elab test 2,043 s, make mutants-ci 2,503 s and make formal-ci
-                                                          57 s. make mutants-ci now takes the seven proofs from
-                                                          dv/mutants/proofs.tsv (0.6 s) and runs two rows at a time. Its 21
-                                                          killed rows took 1,510 s (1,937 CPU s) on two cores of the shared
-                                                          machine at a load average near 15 (Mutant Table, section 3.4).
-                                                          With the earlier figures of the other phases that gives 3,611 s.
-                                                          The whole of .ci/run has not been timed again on idle cores. make
-                                                          test starts its harness builds in name order, so the default
-                                                          build, the largest, starts last, and that order has not been
-                                                          changed or timed
+   24   The unit testbench of qld_admit does not          Record-only admissions neither mark nor clear the displaced flags.
+        exercise record-only admissions                   The qld_admit bench ties the abort input low and gives its heads
+                                                          no reason, so that rule is checked only at the top level
+                                                          (top-z64-abort, top-z64-bad-desc), where the flags are not
+                                                          observed (found by the bench author)
+   25   The CI time on two cores has not been measured    Before the proof record, .ci/run passed in 4,604 s on a fresh
+        on the present tree                               clone pinned to two otherwise idle cores (taskset -c 0,1). make
+                                                          mutants-ci now takes the seven proofs from dv/mutants/proofs.tsv
+                                                          (0.6 s) and runs two rows at a time, and its 21 killed rows took
+                                                          1,510 s on two cores of the loaded machine (Mutant Table, section
+                                                          3.4). make lint elab test on the present tree, with eight more
+                                                          share tests and the layout_rows4 build, took 71 CPU minutes, about
+                                                          2,100 s on two cores. .ci/run has not been timed on two idle cores
+                                                          since, because the machine was shared with the unit layouts and
+                                                          the coverage run
+   26   The model and the RTL differ by more than a few   binary-open (model 12.8%, default build 20.4%), latency-stream,
+        points in four share scenarios                    short and binary-c3 (doc/share_model.rst, section 7). Two of the
+                                                          gaps come from scenarios that are not the same case in the model
+                                                          and the harness. The binary-c3 gap at Z = 64 and the binary-open
+                                                          gap have not been explained beyond one and two passes of the
+                                                          weight-1 queue
    ===  ================================================  ==================================================================
 
 2. Fair Share
