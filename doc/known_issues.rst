@@ -132,12 +132,16 @@ names the make target that measured it.
                                                           72.5% once T passes about 250 cycles, whatever the rules. make
                                                           share-model gives 13% to 21% at T = 200. make target-share-closed
                                                           and top-share-closed run T = 100 (5.2% and 8.5%)
-   22   make coverage has no figures on the present RTL   A run of make coverage on the present tree was started beside the
-                                                          CI check and the unit layouts and had not finished its
-                                                          instrumented builds when this list was written, so the per-unit
-                                                          table of the verification plan (section 6) is that of the tree
-                                                          before the scheduler rework, where every unit had at least 90% of
-                                                          lines and branches. qld_admit and qld_share_credit have no figure
+   22   make coverage has no figures on the present RTL   A run of make coverage on the present tree was started as make
+                                                          coverage OBJ=build/cov. The test runner's sub-makes inherit OBJ
+                                                          from that command line in place of the coverage build folder that
+                                                          cover-run hands them, so every test tried to build an
+                                                          uninstrumented harness of its own and failed, and the run was
+                                                          stopped with no figures. make coverage works only with OBJ left at
+                                                          its default or set in the environment. The per-unit table of the
+                                                          verification plan (section 6) is therefore that of the tree before
+                                                          the scheduler rework, where every unit had at least 90% of lines
+                                                          and branches, and qld_admit and qld_share_credit have no figure
    23   make coverage runs outside CI                     It needs about 7,000 CPU seconds, nearly all of it compiling
                                                           instrumented C++, which is about an hour on two cores
    24   The unit testbench of qld_admit does not          Record-only admissions neither mark nor clear the displaced flags.
