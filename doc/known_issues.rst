@@ -150,15 +150,18 @@ names the make target that measured it.
                                                           (top-z64-abort, top-z64-bad-desc), where the flags are not
                                                           observed (found by the bench author)
    25   The CI time on two cores has not been measured    Before the proof record, .ci/run passed in 4,604 s on a fresh
-        on the present tree                               clone pinned to two otherwise idle cores (taskset -c 0,1). make
-                                                          mutants-ci now takes the seven proofs from dv/mutants/proofs.tsv
-                                                          (0.6 s) and runs two rows at a time, and its 21 killed rows took
-                                                          1,510 s on two cores of the loaded machine (Mutant Table, section
-                                                          3.4). make lint elab test on the present tree, with eight more
-                                                          share tests and the layout_rows4 build, took 71 CPU minutes, about
-                                                          2,100 s on two cores. .ci/run has not been timed on two idle cores
-                                                          since, because the machine was shared with the unit layouts and
-                                                          the coverage run
+        on the present tree                               clone pinned to two otherwise idle cores (taskset -c 0,1). On the
+                                                          present tree .ci/run passed on a fresh clone with an empty HOME
+                                                          and CI=true in 2,963 s on the shared eight-core machine (make lint
+                                                          elab test 1,564 s with 75 tests passed and 4 known failures, make
+                                                          mutants-ci 1,349 s with 21 rows killed and 7 proofs taken from
+                                                          dv/mutants/proofs.tsv, make formal-ci 50 s), using 8,224 CPU
+                                                          seconds. On two cores that is at least 69 minutes, over the hour
+                                                          though within the 120 minutes of the CI cut-off. It has not been
+                                                          timed on two idle cores, because the machine was shared with the
+                                                          unit layouts. make test starts the default harness build first,
+                                                          and its longest test, unit-sched (526 s, mostly its build), starts
+                                                          sixth
    26   The model and the RTL differ by more than a few   binary-open (model 12.8%, default build 20.4%), latency-stream,
         points in four share scenarios                    short and binary-c3 (doc/share_model.rst, section 7). Two of the
                                                           gaps come from scenarios that are not the same case in the model

@@ -161,29 +161,34 @@ requirements' figures.
 
 | Figure | Result | Target | Measured by |
 |---|---|---|---|
-| Team's run, 400 hard frames at RBER 4e-3, reserve cleared | 400 CORRECTED, all bit-exact with the model, 555,191 cycles | bit-exact | make target-share-team |
-| Issue rate, two or more contexts occupied | 97.5% to 100%, and at least 94.1% in every window of every share scenario | at least 90% | make target-util, target-share |
+| Team's run, 400 hard frames at RBER 4e-3, reserve cleared | 400 CORRECTED, all bit-exact with the model, 556,648 cycles | bit-exact | make target-share-team |
+| Issue rate, two or more contexts occupied | 95.4% to 100%, and at least 92.0% in every window of every share scenario | at least 90% | make target-util, target-share |
 | Issue rate, one context decoding alone | 91.7% | 144 of 158 cycles, 91.1% (budget) | make target-util-one |
 | Latency-class hard job beside capped 60-iteration hard or soft bulk jobs | 1,698 cycles at 8 iterations | 1,840 | make target-latency-hard, target-latency-soft |
 | The same with BUCKET_DEPTH of one pass | 1,698 cycles at 8 iterations | 1,840 | make target-latency-hard-shallow, target-latency-soft-shallow |
 | Latency job admitted while a bank-S restore runs | 1,692 cycles at 8 iterations | 1,840 | make target-latency-restore |
-| Latency job after the reserve is set again | 1,850 cycles at 9 iterations | 2,000 | make target-latency-toggle |
-| Fair share, 3:1 and 1:1 | worst 6.0% and 1.9% off | within 10% | make target-share-two, target-share-even |
-| Fair share, 4:2:1:1 with the reserve cleared | worst 9.5% off | within 10% | make target-share-four-open |
-| Fair share, 8:4:2:1 with the reserve cleared | worst 14.4% off (weight-1 queue) | within 10% | make target-share-binary-open (missed) |
-| Fair share, 4:2:1:1 with the reserve set | worst 27.1% off (weight-1 queue) | within 10% | make target-share-four (missed) |
-| Fair share, team's run with the reserve cleared | weight-8 and weight-4 queues worst 69.7% off, weight-1 queues 172.9% (reported), every job completes | within 10% | make target-share-team (missed) |
+| Latency job after the reserve is set again | 1,687 cycles at 8 iterations | 1,840 | make target-latency-toggle |
+| Fair share, 3:1 and 1:1 | worst 3.5% and 2.8% off | within 10% | make target-share-two, target-share-even |
+| Fair share, 3:1 with each job submitted 100 cycles after the previous status | worst 5.2% off | within 10% | make target-share-closed |
+| Fair share, 4:2:1:1 with the reserve cleared | worst 9.2% off | within 10% | make target-share-four-open |
+| Fair share, 8:4:2:1 with the reserve cleared | worst 20.4% off (weight-1 queue), 9.8% at Z = 64 | within 10% | make target-share-binary-open (missed), top-share-binary-open |
+| Fair share, 4:2:1:1 and 8:4:2:1 with the reserve set (three bulk contexts) | worst 27.5% and 43.0% off (weight-1 queues) | within 10% | make target-share-four, target-share-binary (missed) |
+| Fair share, team's run with the reserve cleared | weight-8 and weight-4 queues worst 39.1% off, weight-1 queues 170.5% (reported), every job completes | within 10% | make target-share-team (missed) |
+| Backlogged latency queue beside 4:2:1 bulk queues | latency slots at most 4,464 a window against the bucket's allowance of 5,812, bulk queues worst 10.8% off (7.7% at Z = 64) | allowance, and within 10% | make target-share-latency-stream (bulk share missed), top-share-latency-stream |
+| Share scenarios reported only: 8:4:2:1 on two bulk contexts, weights 4,4,4,4 and twelve of 1, a 120-slot code, soft jobs at cap 60 | every job completes, worst 92.4%, 131.2%, 59.0% and 126.6% off | reported | make target-share-binary-c3, target-share-team-flat, target-share-short, target-share-soft |
+| Fair-share model, every share scenario | predicted figures beside the RTL's in doc/share_model.rst, section 7 | - | make share-model |
 | RBER at FER 1e-2, soft3, model against sum-product | 1.794e-2 against 1.937e-2 (ratio 0.926) | within 8% | make fer |
-| Formal proofs at small sizes | qld_queues, qld_out, qld_ctxmem and qld_share proved by k-induction, qld_sched bounded at 24 cycles, the carry-save credit totals of qld_share bounded at 7 cycles, every cover reached and every broken copy caught | every task decided | make formal (doc/verification.rst, section 5) |
-| Code coverage per unit, CI test list | On the tree before the scheduler rework, every unit at least 90% of lines and of branches (lowest 97.4% of branches, qld_share). 48 of 49 cover points hit, the held pass on the present RTL. The present RTL is not yet measured (known issue 22) | 90% of lines and of branches in every unit | make coverage (doc/verification.rst, section 6) |
+| Formal proofs at small sizes | qld_queues, qld_out, qld_ctxmem and qld_share (credit with limits, grace and forgiven debt) proved by k-induction, qld_sched bounded at 24 cycles, the carry-save credit totals bounded at 7 cycles, every cover reached and every broken copy caught | every task decided | make formal, make formal-ci (doc/verification.rst, section 5) |
+| Code coverage per unit, CI test list | On the tree before the scheduler rework, every unit at least 90% of lines and of branches (lowest 97.4% of branches, qld_share). Not measured on the present RTL (known issue 22). cp_class_change_busy is now hit by top-share-class-change | 90% of lines and of branches in every unit | make coverage (doc/verification.rst, section 6) |
 | Mutants, 30 one-line RTL faults | 21 killed, 7 proved equivalent, 2 waived (reasons in doc/mutants.rst), none surviving | every row killed or proved equivalent, at most two waived | make mutants, make mutants-ci (doc/mutants.rst) |
-| CI run on a fresh clone, two cores | before the proof record, passed in 4,604 s: make lint elab test 2,043 s (66 tests passed, 4 known failures), make mutants-ci 2,503 s, make formal-ci 57 s. With the proof record and two rows at a time, make mutants-ci took 1,510 s (1,937 CPU s) on two cores of the loaded shared machine, 3,611 s in all with the earlier figures (known issue 25) | under an hour | bash .ci/run under taskset -c 0,1, make mutants-ci under taskset (doc/mutants.rst, section 3.4) |
+| CI run on a fresh clone | passed on a fresh clone of the present tree with an empty HOME in 2,963 s on a shared eight-core machine: make lint elab test 1,564 s (75 tests passed, 4 known failures), make mutants-ci 1,349 s, make formal-ci 50 s, 8,224 CPU seconds in all, at least 69 minutes on two cores (known issue 25) | under an hour on two cores | bash .ci/run |
 | Full-size synthesis at 450 MHz, before placement, tree before the scheduler rework | 3,087,145 cells, 376,703 flops, 374 macros, worst WC setup slack +455.8 ps | no negative slack | make synth (doc/synthesis.rst) |
+| qld_sched alone at the default build, before placement | 70,328 cells, 7,755 flops, worst WC setup slack -56.6 ps (sched_cfg_i to the token-bucket level, known issue 13) | no negative slack | make synth-sched |
 | RAM per context | 472,064 logical bits, 720,896 in macros | about 455 Kbit | make synth |
 | Layout build synthesis at 450 MHz, before placement | 182,958 cells, 29,909 flops, 60 macros, worst WC setup slack +410.7 ps | no negative slack | make synth-layout |
 | Gate-level top-level test, layout build netlist in Icarus | seven hard and soft jobs equal to the model in every output beat and status field, 1,091 cycles, every control output known | one top-level test passes | make gls-top |
 | Gate-level reset from X, layout build netlist in Icarus | every control output known for 2,000 cycles | every control output known | make gls |
-| Unit layouts at the layout build | qld_sched, qld_perm, qld_out and qld_llrmap pass on the present RTL (qld_sched worst +67.1 ps setup and +28.3 ps hold), and qld_intake on the tree before the scheduler rework. qld_cnu (at MAX_ROWS 4), qld_vnu, qld_ctxmem and qld_seq have not finished detailed route (known issue 19) | every net routed, no router DRC violation, no negative slack at WC and BC | make pnr-UNIT (doc/synthesis.rst, section 3.3) |
+| Unit layouts at the layout build | qld_vnu (+418.2 ps setup at WC, +28.4 ps hold at BC) and qld_seq (+360.1 ps, +28.3 ps, with its code tables in 18 fakeram7_128x64) pass on the present RTL, as do qld_perm, qld_out and qld_llrmap, whose RTL has not changed since their runs. qld_sched and qld_intake passed on the trees before the fair-share rework. qld_cnu (at MAX_ROWS 4) reached global route (+288.0 ps setup) and qld_ctxmem detailed route, neither finished (known issue 19) | every net routed, no router DRC violation, no negative slack at WC and BC | make pnr-UNIT (doc/synthesis.rst, section 3.3) |
 
 make pnr lays out the block unit by unit at the layout build (Z = 16, two
 contexts, MAX_ROWS = 8), because the whole block is about 180,000 cells at
