@@ -269,7 +269,7 @@ dv/builds.mk. Table 5 lists them.
    top-share-class-      z64c4      Weight and class of busy queues rewritten in mid-traffic
    change                           (--class-change), SHARE_LIMIT and SHARE_GRACE programmed,
                                     every job bit-exact, shares reported
-   top-layout-rows4      layout_    Build of the qld_cnu layout (MAX_ROWS 4), code l420_z16,
+   top-layout-rows4      layout\_   Build of the qld_cnu layout (MAX_ROWS 4), code l420_z16,
                          rows4      hard and soft jobs bit-exact
    top-latency           z64c3      Latency bound with bulk jobs at capped 60 iterations,
                                     asserted
