@@ -60,7 +60,7 @@ names the make target that measured it.
                                                           takes about 1.7 times the bucket rate in every window and still
                                                           meets the allowance. Over the whole run it took 29,664 slots
                                                           against 24,609 of refill and depth, which the harness reports but
-                                                          does not assert (found by the harness author)
+                                                          does not assert (seen in top-share-latency-stream)
    8    A pass of one slot is followed by one idle cycle  seq_ready_next_o is formed from registers alone, so the pick
                                                           cannot start a pass in the cycle that follows a one-slot pass.
                                                           Only a code of one block column has such a pass
@@ -148,7 +148,7 @@ names the make target that measured it.
         exercise record-only admissions                   The qld_admit bench ties the abort input low and gives its heads
                                                           no reason, so that rule is checked only at the top level
                                                           (top-z64-abort, top-z64-bad-desc), where the flags are not
-                                                          observed (found by the bench author)
+                                                          observed (found by reading the bench)
    25   The CI time on two cores has not been measured    Before the proof record, .ci/run passed in 4,604 s on a fresh
         on the present tree                               clone pinned to two otherwise idle cores (taskset -c 0,1). On the
                                                           present tree .ci/run passed on a fresh clone with an empty HOME
