@@ -24,6 +24,7 @@ $(MODEL_OBJ)/%.o: $(MODEL_DIR)/%.cpp $(MODEL_DIR)/qld_model.h
 	$(CXX) $(CXXFLAGS) $(MODEL_FLAGS) -c $< -o $@
 
 $(MODEL_OBJ)/qld_ref.o: $(MODEL_ROOT)/sw/qld_regs.h
+$(MODEL_OBJ)/qld_ref.o $(MODEL_OBJ)/qld_share_model.o: $(MODEL_DIR)/qld_ref_args.h
 
 $(MODEL_LIB): $(MODEL_LIB_OBJ)
 	@rm -f $@

@@ -15,6 +15,7 @@
 #include <vector>
 
 #include "qld_model.h"
+#include "qld_ref_args.h"
 #include "../sw/qld_regs.h"
 
 namespace qld {
@@ -26,6 +27,8 @@ namespace {
 using qld::Code;
 using qld::DecodeConfig;
 using qld::DecodeResult;
+using qld::parse_long;
+using qld::UsageError;
 
 constexpr double kTargetFer = 1e-2;
 constexpr std::array<int, 8> kSoftTable{{1, 2, 4, 7, -1, -2, -4, -7}};
@@ -65,10 +68,6 @@ std::string usage() {
          "  --latency Q                      queue Q is latency class in vectors\n";
 }
 
-struct UsageError : std::runtime_error {
-  using std::runtime_error::runtime_error;
-};
-
 // -----------------------------------------------------------------------------
 // Options
 // -----------------------------------------------------------------------------
@@ -100,21 +99,6 @@ struct Options {
   std::vector<VectorJob> jobs;
   int latency_queue = -1;
 };
-
-long parse_long(const std::string& option, const std::string& text, long low, long high) {
-  size_t used = 0;
-  long value = 0;
-  try {
-    value = std::stol(text, &used, 0);
-  } catch (const std::exception&) {
-    throw UsageError(option + ": bad number '" + text + "'");
-  }
-  if (used != text.size()) throw UsageError(option + ": bad number '" + text + "'");
-  if (value < low || value > high) {
-    throw UsageError(option + " must lie in " + std::to_string(low) + " to " + std::to_string(high));
-  }
-  return value;
-}
 
 double parse_rate(const std::string& text) {
   size_t used = 0;

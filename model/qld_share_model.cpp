@@ -18,6 +18,7 @@
 #include <vector>
 
 #include "qld_model.h"
+#include "qld_ref_args.h"
 
 namespace qld {
 
@@ -42,10 +43,6 @@ constexpr std::array<int, 8> kHardTable{{4, 3, 2, 1, -4, -3, -2, -1}};
 constexpr std::array<int, 8> kSoftTable{{1, 2, 4, 7, -1, -2, -4, -7}};
 const char* const kSenseNames[] = {"hard", "soft1", "soft2", "soft3"};
 const char* const kDisplacedNames[] = {"ended", "owed", "limit", "ended-owed"};
-
-struct UsageError : std::runtime_error {
-  using std::runtime_error::runtime_error;
-};
 
 // -----------------------------------------------------------------------------
 // Rules and scenarios
@@ -176,21 +173,6 @@ const std::vector<std::string> kScenarios{"two",       "even",      "four-open",
 // -----------------------------------------------------------------------------
 // Options
 // -----------------------------------------------------------------------------
-long parse_number(const std::string& option, const std::string& text, long low, long high) {
-  size_t used = 0;
-  long value = 0;
-  try {
-    value = std::stol(text, &used, 0);
-  } catch (const std::exception&) {
-    throw UsageError(option + ": bad number '" + text + "'");
-  }
-  if (used != text.size()) throw UsageError(option + ": bad number '" + text + "'");
-  if (value < low || value > high) {
-    throw UsageError(option + " must lie in " + std::to_string(low) + " to " + std::to_string(high));
-  }
-  return value;
-}
-
 // V or VxN items, comma separated
 std::vector<int> expand_list(const std::string& option, const std::string& text, long low, long high) {
   std::vector<int> values;
@@ -198,8 +180,8 @@ std::vector<int> expand_list(const std::string& option, const std::string& text,
   std::string item;
   while (std::getline(list, item, ',')) {
     const size_t times = item.find('x');
-    const int value = static_cast<int>(parse_number(option, item.substr(0, times), low, high));
-    const long count = times == std::string::npos ? 1 : parse_number(option, item.substr(times + 1), 1, 16);
+    const int value = static_cast<int>(parse_long(option, item.substr(0, times), low, high));
+    const long count = times == std::string::npos ? 1 : parse_long(option, item.substr(times + 1), 1, 16);
     for (long i = 0; i < count; ++i) values.push_back(value);
   }
   if (values.empty()) throw UsageError(option + " needs a list");
@@ -315,17 +297,17 @@ Options parse_options(int argc, char** argv) {
         }
       }
     } else if (option == "--quantum") {
-      r.quantum = static_cast<int>(parse_number(option, value, 1, 65535));
+      r.quantum = static_cast<int>(parse_long(option, value, 1, 65535));
     } else if (option == "--credit-limit") {
-      r.credit_limit = static_cast<int>(parse_number(option, value, 0, 65535));
+      r.credit_limit = static_cast<int>(parse_long(option, value, 0, 65535));
     } else if (option == "--debt-limit") {
-      r.debt_limit = static_cast<int>(parse_number(option, value, 0, 65535));
+      r.debt_limit = static_cast<int>(parse_long(option, value, 0, 65535));
     } else if (option == "--grace") {
-      r.grace = parse_number(option, value, 0, (1 << 20) - 1);
+      r.grace = parse_long(option, value, 0, (1 << 20) - 1);
     } else if (option == "--entitle") {
-      r.entitle = static_cast<int>(parse_number(option, value, 1, 4));
+      r.entitle = static_cast<int>(parse_long(option, value, 1, 4));
     } else if (option == "--job-term") {
-      r.job_term = static_cast<int>(parse_number(option, value, 0, 65535));
+      r.job_term = static_cast<int>(parse_long(option, value, 0, 65535));
     } else if (option == "--no-context-first") {
       r.no_context_first = parse_switch(option, value);
     } else if (option == "--pick-key") {
@@ -355,9 +337,9 @@ Options parse_options(int argc, char** argv) {
     } else if (option == "--held") {
       r.held = parse_switch(option, value);
     } else if (option == "--seed") {
-      options.seed = static_cast<uint64_t>(parse_number(option, value, 0, 0x7FFFFFFFL));
+      options.seed = static_cast<uint64_t>(parse_long(option, value, 0, 0x7FFFFFFFL));
     } else if (option == "--threads") {
-      options.threads = static_cast<int>(parse_number(option, value, 1, 64));
+      options.threads = static_cast<int>(parse_long(option, value, 1, 64));
     } else if (option == "--cache") {
       options.cache = value;
     } else if (option == "--weights" || option == "--reserve" || option == "--contexts" || option == "--code" ||
@@ -379,13 +361,13 @@ void apply_overrides(Scenario& s, const Options& options) {
     if (option == "--weights") {
       s.weights = expand_list(option, value, 1, 255);
     } else if (option == "--reserve") {
-      s.reserve = parse_number(option, value, 0, 1) != 0;
+      s.reserve = parse_long(option, value, 0, 1) != 0;
     } else if (option == "--contexts") {
-      s.contexts = static_cast<int>(parse_number(option, value, 2, 8));
+      s.contexts = static_cast<int>(parse_long(option, value, 2, 8));
     } else if (option == "--code") {
       s.code = value;
     } else if (option == "--slots") {
-      s.slots = static_cast<int>(parse_number(option, value, 1, 296));
+      s.slots = static_cast<int>(parse_long(option, value, 1, 296));
     } else if (option == "--rber") {
       size_t used = 0;
       try {
@@ -400,21 +382,21 @@ void apply_overrides(Scenario& s, const Options& options) {
       std::string item;
       while (std::getline(list, item, ',')) s.sense.push_back(parse_sense(item));
     } else if (option == "--iter-cap") {
-      s.iter_cap = static_cast<int>(parse_number(option, value, 0, 255));
+      s.iter_cap = static_cast<int>(parse_long(option, value, 0, 255));
     } else if (option == "--frames") {
-      s.frames = parse_number(option, value, 1, 1000000);
+      s.frames = parse_long(option, value, 1, 1000000);
       s.queue_jobs.clear();
     } else if (option == "--queue-jobs") {
       s.queue_jobs = expand_list(option, value, 0, 1000000);
       s.frames = 0;
     } else if (option == "--closed-loop") {
-      s.closed_loop = parse_number(option, value, 0, 1000000);
+      s.closed_loop = parse_long(option, value, 0, 1000000);
     } else if (option == "--latency-queues") {
       s.latency = expand_list(option, value, 0, 15);
     } else if (option == "--bucket-rate") {
-      s.bucket_rate = static_cast<int>(parse_number(option, value, 0, 65535));
+      s.bucket_rate = static_cast<int>(parse_long(option, value, 0, 65535));
     } else if (option == "--bucket-depth") {
-      s.bucket_depth = static_cast<int>(parse_number(option, value, 0, 65535));
+      s.bucket_depth = static_cast<int>(parse_long(option, value, 0, 65535));
     }
   }
 
