@@ -939,8 +939,10 @@ capped passes in slots, and the debit of any other latency job stops at zero.
 A debit that would pass its limit leaves the level at that limit, or unchanged
 when the level is already below it. BUCKET_LEVEL reads the level in whole
 slots, rounded down, as a signed value. A write to BUCKET_DEPTH fills the
-bucket to the new depth. No context gains priority from the bucket until the
-level is back at S, so the bucket rate still limits latency work over time.
+bucket to the new depth. A write to BUCKET_RATE refills at the new rate from
+the second cycle after the write, because the rate is registered beside the
+bucket. No context gains priority from the bucket until the level is back at
+S, so the bucket rate still limits latency work over time.
 
 8.3 Chasing
 -----------

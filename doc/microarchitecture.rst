@@ -573,7 +573,10 @@ BUCKET_RATE, is capped at BUCKET_DEPTH slots, and loses one slot if a
 latency-class slot issued in the previous cycle. The debit stops at zero, or at
 -(iter_cap + 1) x slots when the slot belongs to a context with keep_q set.
 That product is formed in the cycle of the slot and registered with the event.
-The outcomes with and without the debit are formed in parallel. BUCKET_LEVEL
+The outcomes with and without the debit are formed in parallel. BUCKET_RATE
+and BUCKET_DEPTH are registered in qld_share, and the refill, cap and debit
+use those copies, so the refill path starts at flops. Only the compare of the
+depth with its copy, which sets the fill, starts at the register file. BUCKET_LEVEL
 reads the whole slots of the live level, sign-extended. The level resets to
 zero, and in the cycle after BUCKET_DEPTH changes it is set to the new depth,
 and the bucket starts full once it is programmed. Without this a 4,096-slot

@@ -532,24 +532,30 @@ module qld_share
   // parallel. A debit stops at zero, or at the debt of a job that keeps its
   // priority, and a level already below that stops only refilling. A new
   // depth fills the bucket, so latency work has its burst from the start.
+  // Rate and depth are registered here, so a write to BUCKET_RATE refills
+  // at the new rate from the second cycle after it lands, and the refill
+  // path starts at flops rather than at the register file.
   logic signed [ LEVEL_W-1:0] level_q;
   logic signed [ LEVEL_W-1:0] level_d;
+  logic signed [ LEVEL_W-1:0] fill;
   logic        [ TOKEN_W-1:0] depth_q;
+  logic        [ TOKEN_W-1:0] rate_q;
   logic signed [BUCKET_W-1:0] cap;
   logic signed [BUCKET_W-1:0] refill;
   logic signed [BUCKET_W-1:0] capped;
   logic signed [BUCKET_W-1:0] debited;
   logic signed [BUCKET_W-1:0] floor;
 
-  assign cap     = BUCKET_W'({sched_cfg_i.bucket_depth, TOKEN_FRAC'(0)});
-  assign refill  = BUCKET_W'(level_q) + BUCKET_W'(sched_cfg_i.bucket_rate);
+  assign cap     = BUCKET_W'({depth_q, TOKEN_FRAC'(0)});
+  assign fill    = LEVEL_W'({sched_cfg_i.bucket_depth, TOKEN_FRAC'(0)});
+  assign refill  = BUCKET_W'(level_q) + BUCKET_W'(rate_q);
   assign capped  = (refill > cap) ? cap : refill;
   assign debited = capped - ONE_TOKEN;
   assign floor   = ev_keep_q ? -BUCKET_W'({ev_debt_q, TOKEN_FRAC'(0)}) : '0;
 
   always_comb begin
     if (sched_cfg_i.bucket_depth != depth_q) begin
-      level_d = LEVEL_W'(cap);
+      level_d = fill;
     end else if (ev_latency_q && debited < floor) begin
       level_d = LEVEL_W'((capped < floor) ? capped : floor);
     end else if (ev_latency_q) begin
@@ -562,9 +568,11 @@ module qld_share
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       depth_q <= '0;
+      rate_q  <= '0;
       level_q <= '0;
     end else begin
       depth_q <= sched_cfg_i.bucket_depth;
+      rate_q  <= sched_cfg_i.bucket_rate;
       level_q <= level_d;
     end
   end
