@@ -10,17 +10,16 @@ Every fault that was shown with a failing case is listed in Table 1 with its
 fix and the test or run that covers it. Rows 11 to 15 come from a second
 reading of the plan, rows 16 to 19 from the review of any-row lanes, rows 20
 to 24 from the review of held passes and context turns, and rows 25 to 29 from
-the review of credit per issued slot and entitled residence. Table 2 gives the
-result of each row's tests and runs.
+the review of credit per issued slot and entitled residence.
 
 .. table:: Table 1. Review findings
 
    ===  ==============================================  ========  ==============================================  ========================================
    #    Failing case                                    Severity  Fix                                             Cover
    ===  ==============================================  ========  ==============================================  ========================================
-   1    Two contexts alternate and the staged pick is   High      Bank moves and the four ownership rules of the  top-z64-two-ctx, top-rotate3, top-
-        the one bank S already holds, so drain and                microarchitecture, section 4.2. The scheduler   rotate4, top-short-mix, unit-cnu, unit-
-        restore meet in one save RAM. A short pass                tracks where each context's newest state lives  sched
+   1    Two contexts alternate and the staged pick is   High      Bank moves and the four ownership rules of the  top-z64-two-ctx, top-rotate3,
+        the one bank S already holds, so drain and                microarchitecture, section 4.2. The scheduler   top-rotate4, top-short-mix, unit-cnu,
+        restore meet in one save RAM. A short pass                tracks where each context's newest state lives  unit-sched
         ends while S still drains. A context that only
         ran against itself is restored from a stale
         save RAM
@@ -35,9 +34,12 @@ result of each row's tests and runs.
    3    A chased plane ends early and the pass stalls,  High      Load tags with generations, self-describing     top-z64-sense-faults (every malformed
         a missing TLAST drops the next job's packet,              beats, absorb by count, load timeout, failed    case under traffic, LOAD_TIMEOUT, stale
         or stale beats land in a retried job                      loads release the chasing pass, pass 0 reads    beats after records, retries with the
-                                                                  no sign word                                    job ID reused), top-z64-reset-stale
+                                                                  no sign word                                    job ID reused), top-z64-sense-chase (a
+                                                                                                                  chased latency load that fails on a
+                                                                                                                  wrong plane field), top-z64-reset-stale
                                                                                                                   (stale beats after reset, job IDs
-                                                                                                                  reused)
+                                                                                                                  reused), unit-llrmap (sense checks,
+                                                                                                                  stale beats, timeouts)
    4    A ninth descriptor for a full queue blocks      High      Per-queue full vector, desc_ready_o low only    top-team (the source uses the vector),
         every other queue on the descriptor port                  for a full queue                                top-fullqueue
    5    A code or LLR table is rewritten while a job    High      Code-slot writes get PSLVERR while the slot is  top-z64-periphery (PSLVERR on a slot in
@@ -45,26 +47,34 @@ result of each row's tests and runs.
                                                                   context at admission                            every job bit-exact),
                                                                                                                   top-z64-llr-rewrite (table rewritten
                                                                                                                   during a soft load)
-   6    A bulk packet or a long soft load delays a      High      Tagged segments of up to 16 beats on both       top-latency, make target-latency (hard
-        latency job past its limit                                streams, latency work first at segment          bulk jobs), top-z64c3-latency-soft (soft
-                                                                  boundaries                                      bulk jobs loading and correcting beside
-                                                                                                                  latency jobs)
-   7    Weight-1 queues of the team's run are owed      High      None for those queues. Slots are charged        top-share, top-share-two,
-        under four passes per window, so pass and                 exactly, picks follow the deficits, and         top-share-even, make target-share. The
-        admission granularity alone exceed 10%                    admission ranks queues by deficit per unit of   misses are listed in the known issues
-                                                                  weight less the contexts they hold, so a heavy
-                                                                  queue holds the contexts it needs
-   8    "Occupied" is undefined, and a 16-cycle         High      Occupied runs from the first slot of the first  top-util, make target-util
-        turnaround gives exactly 90% with one context             pass to the final decision. Turnaround at most
-                                                                  14 cycles
+   6    A bulk packet or a long soft load delays a      High      Tagged segments of up to 16 beats on both       top-latency, top-z64c3-latency-soft
+        latency job past its limit                                streams, latency work first at segment          (soft bulk jobs loading and correcting
+                                                                  boundaries                                      beside latency jobs), make
+                                                                                                                  target-latency-hard and
+                                                                                                                  target-latency-soft (every bulk context
+                                                                                                                  on capped 60-iteration hard or soft
+                                                                                                                  jobs, one bulk queue correcting and
+                                                                                                                  reloading)
+   7    Weight-1 queues of the team's run are owed      High      None for those queues. The target stands,       top-share-team, make target-share-team
+        under four passes per window, so pass and                 slots are charged exactly and picks follow the  (every backlogged queue over
+        admission granularity alone exceed 10%                    deficits. The interface specification states    20,000-cycle windows, the weight-1
+                                                                  the limit of pass and job granularity (section  queues reported). The misses are listed
+                                                                  8.4)                                            in the known issues
+   8    "Occupied" is undefined, and a 16-cycle         High      Occupied runs from the first slot of the first  top-util, make target-util (several
+        turnaround gives exactly 90% with one context             pass to the final decision. Turnaround at most  contexts occupied, one alone, one beside
+                                                                  14 cycles                                       a loading context and one beside a
+                                                                                                                  context held by back-pressure),
+                                                                                                                  top-latency-interleave-soft (SOFT3 bulk
+                                                                                                                  loads beside decoding contexts)
    9    Slot-addressed sign RAM exceeds the 455 Kbit    High      Sign RAM per lane addressed by circulant, in    unit-model (bank rule). make synth
         budget                                                    two banks chosen by the code compiler           reports 472,064 logical and 720,896
                                                                                                                   macro bits per context
                                                                                                                   (doc/synthesis.rst)
    10   Layout at Z = 64 cannot route in an hour        High      Layout runs at Z = 16, MAX_ROWS = 8, NUM_CTX =  lint-layout, elab-layout, top-layout,
-                                                                  2, unit by unit, with every RAM of that build   make synth-layout, make pnr-UNIT (seven
-                                                                  over 1,024 bits in macros                       units pass, two not finished), make
-                                                                                                                  gls-top
+                                                                  2, unit by unit, with every RAM of that build   lint-layout_rows4, top-layout-rows4,
+                                                                  over 1,024 bits in macros                       make synth-layout, make pnr-UNIT, make
+                                                                                                                  gls-top, make gls. make synth and timing
+                                                                                                                  at full size
    11   A queue whose last job is decoding gets no      High      A queue counts as backlogged while it has a     unit-sched (backlog and forfeit rules
         credit, so its job waits behind backlogged                waiting descriptor or a job not yet decided,    against its reference)
         queues while holding a context                            and an idle queue forfeits only positive
@@ -86,10 +96,10 @@ result of each row's tests and runs.
         share weight-4 columns                                    sign banks are chosen by chains, because a
                                                                   bank chosen slot by slot can overflow 88
    16   A rate-0.95 code of 8 block rows by 160         High      pos and idx are 8 bits, so rows of 160 edges    unit-model, unit-cnu (rows of 80 and 160
-        columns of weight 4 has 80 edges a row,                   fit. The save RAM holds 17 bits a check         edges), top-r95, top-z64-r95
-        beyond a 6-bit edge position
-   17   Code slot 1 has H = 2 and slot 0 has H = 0.     High      H_out - H_in uncharged bubbles when H falls at  top-hold-mix, top-z64-hold-mix (codes of
-        A pass of slot 0 issued right after a pass of             a pass boundary. Bank moves are timed from the  H 0 and 4 in flight at once), unit-vnu
+        columns of weight 4 has 80 edges a row, beyond            fit. The save RAM holds 17 bits a check         edges), top-r95, top-z64-r95
+        a 6-bit edge position
+   17   Code slot 1 has H = 2 and slot 0 has H = 0. A   High      H_out - H_in uncharged bubbles when H falls at  top-hold-mix, top-z64-hold-mix (codes of
+        pass of slot 0 issued right after a pass of               a pass boundary. Bank moves are timed from the  H 0 and 4 in flight at once), unit-vnu
         slot 1 reaches the posterior stage with it and            outgoing pass's own last accumulate, and the    and unit-cnu (every H, falls of H)
         accumulates into bank B before the outgoing               turnaround is 14 + H
         state leaves
@@ -102,35 +112,36 @@ result of each row's tests and runs.
         half rate and never sees 32 bubbles in a row              first, and the latency bound assumes it         top-latency-interleave-soft (SOFT3 bulk
                                                                   (interface specification, sections 8.3 and      loads), issue rate measured
                                                                   8.5)
-   20   The reserve follows queue class. With no        High      SCHED_CTRL bit 0 asks for the reserve and is    top-latency-toggle, make target-latency-
-        latency queue, four bulk SOFT3 jobs at cap 60             set at reset. Clearing it lets bulk jobs use    toggle (reserve cleared and set again
-        hold every context. Firmware then makes a                 every context. Setting it again stops bulk      under four bulk SOFT3 jobs, status bit
-        queue latency class and submits a hard job,               admissions to the highest context, and          rise, no bulk admission to the highest
-        which waits about 35,000 cycles for the                   SCHED_STATUS bit 0 shows when the reserve is    context after the set, latency bound
-        reserved context against a bound of 1,680                 in effect. The bound holds for jobs accepted    asserted)
+   20   The reserve follows queue class. With no        High      SCHED_CTRL bit 0 asks for the reserve and is    top-latency-toggle, make
+        latency queue, four bulk SOFT3 jobs at cap 60             set at reset. Clearing it lets bulk jobs use    target-latency-toggle (reserve cleared
+        hold every context. Firmware then makes a                 every context. Setting it again stops bulk      and set again under four bulk SOFT3
+        queue latency class and submits a hard job,               admissions to the highest context, and          jobs, status bit rise, no bulk admission
+        which waits about 35,000 cycles for the                   SCHED_STATUS bit 0 shows when the reserve is    to the highest context after the set,
+        reserved context against a bound of 1,680                 in effect. The bound holds for jobs accepted    latency bound asserted)
                                                                   while that bit reads 1
    21   Heavier queues keeping their contexts leaves    High      A queue keeps its context for its next job      top-share-team, make target-share-team
         the twelve weight-1 queues of the team's run              only while it is owed more per unit of weight   (every job completes, the longest wait
-        with none on four contexts, so their jobs                 than every queue waiting without one.           for a context reported per queue), top-
-        never complete. Admitting first a queue whose             Otherwise the waiting queue owed the most       share-four-reserve, make target-share-
-        job just ended keeps the weight-2 queue of                takes it                                        four (every queue within 10%)
-        4:2:1:1 on three contexts ahead of a waiting
+        with none on four contexts, so their jobs                 than every queue waiting without one.           for a context reported per queue),
+        never complete. Admitting first a queue whose             Otherwise the waiting queue owed the most       top-share-four-reserve, make
+        job just ended keeps the weight-2 queue of                takes it                                        target-share-four (every queue within
+        4:2:1:1 on three contexts ahead of a waiting                                                              10%)
         weight-1 queue for ever
-   22   Rounds begin only when no backlogged queue has  High      A round begins when no queue that holds a       top-share-four-reserve, make target-
-        a positive deficit, but a queue waiting                   context has a positive deficit. A waiting       share-four (every queue within 10% in
-        without a context cannot be charged. Rounds               queue keeps gaining credit up to about one job  every window, --share-trace prints the
-        stop, and the three queues with contexts share                                                            rounds and forfeits of each window)
-        passes by raw deficit, one each in turn (q0
+   22   Rounds begin only when no backlogged queue has  High      A round begins when no queue that holds a       top-share-four-reserve, make
+        a positive deficit, but a queue waiting                   context has a positive deficit. A waiting       target-share-four (every queue within
+        without a context cannot be charged. Rounds               queue keeps gaining credit up to about one job  10% in every window, --share-trace
+        stop, and the three queues with contexts share                                                            prints the admissions, passes and
+        passes by raw deficit, one each in turn (q0                                                               forfeits)
         gets 33% against 50%)
-   23   Turns that strictly alternate between two       Medium    The next turn goes to the larger deficit, so    top-share-four-reserve, make target-
-        weight-1 queues give +15% and -14% when one               uneven jobs even out at the next turn           share-four at RBER 4e-3, where the
-        queue's jobs take 10 passes and the other's 7                                                             iteration counts of the jobs spread
+   23   Turns that strictly alternate between two       Medium    The next turn goes to the larger deficit, so    top-share-four-reserve, make
+        weight-1 queues give +15% and -14% when one               uneven jobs even out at the next turn           target-share-four at RBER 4e-3, where
+        queue's jobs take 10 passes and the other's 7                                                             the iteration counts of the jobs spread
         or 8
-   24   With BUCKET_DEPTH of one pass, a latency job    High      A latency job that starts pass 0 with priority  top-latency-shallow, make target-
-        loses priority after pass 0 and runs one pass             keeps it to its end. The bucket may go into     latency-hard-shallow and target-latency-
-        in two, so 7 iterations take about 2,511                  debt down to minus the job's capped passes      soft-shallow (BUCKET_DEPTH 144, bound
-        cycles against 1,680                                      (BUCKET_LEVEL is signed) and gives priority     asserted). A stream of latency jobs beside
-                                                                  again only once it holds a pass                 bulk work: top-share-latency-stream, make
+   24   With BUCKET_DEPTH of one pass, a latency job    High      A latency job that starts pass 0 with priority  top-latency-shallow, make
+        loses priority after pass 0 and runs one pass             keeps it to its end. The bucket may go into     target-latency-hard-shallow and
+        in two, so 7 iterations take about 2,511                  debt down to minus the job's capped passes      target-latency-soft-shallow
+        cycles against 1,680                                      (BUCKET_LEVEL is signed) and gives priority     (BUCKET_DEPTH 144, bound asserted). A
+                                                                  again only once it holds a pass                 stream of latency jobs beside bulk work:
+                                                                                                                  top-share-latency-stream, make
                                                                                                                   target-share-latency-stream
    25   Team's run, four bulk contexts: the weight-4    High      Admission in three tiers (interface             top-share-team, make target-share-team
         queues are not entitled. A weight-4 queue that            specification, section 8.1). A waiting queue    (weight-4 and weight-8 queues asserted,
@@ -161,6 +172,13 @@ result of each row's tests and runs.
         meets 10%
    ===  ==============================================  ========  ==============================================  ========================================
 
+Table 2 gives the result of each row as last measured. A result marked make
+test comes from the CI run on a fresh clone of commit 1e8b9c8, in which 75
+tests passed and the four tests listed as known failures failed. Commit
+0dcc748, made after that run and after every other run of Table 2, registers
+BUCKET_RATE and BUCKET_DEPTH in qld_share. No result of Table 2 comes from a
+run of it.
+
 .. table:: Table 2. Results of the tests and runs
 
    ===  ================================================================================================
@@ -182,26 +200,33 @@ result of each row's tests and runs.
    10   make pnr-UNIT at the layout build (Z = 16, MAX_ROWS = 8): qld_vnu and qld_seq pass on RTL equal
         to the present tree's, qld_perm, qld_out and qld_llrmap on RTL unchanged since their runs, and
         qld_sched and qld_intake passed on the trees before the fair-share rework. qld_cnu (at MAX_ROWS
-        4) reached global route and qld_ctxmem detailed route, and neither has finished (known issues,
-        item 19). make synth ran at full size on the tree before the scheduler rework (known issues,
-        item 13)
+        4) reached global route and qld_ctxmem detailed route, and neither has finished, so make pnr has
+        not passed (known issues, item 19). make synth-layout on commit 976d18b, before the fair-share
+        rework: 182,958 cells and +410.7 ps setup at WC before placement, and make gls-top and make gls
+        passed on its netlist. lint-layout, elab-layout, top-layout, lint-layout_rows4 and
+        top-layout-rows4 passed (make lint elab test). make synth ran at full size only on the tree
+        before the scheduler rework (known issues, item 13)
    11   Passed (make test)
    12   Passed (make test)
-   13   Passed. top-chase-pause issues 97.0% over the pause
-   14   Passed. top-latency-boundary 1,970 cycles at 10 iterations against 2,160
+   13   Passed (make test). top-chase-pause issued 97.0% over the pause when its figure was last
+        recorded, before credit per issued slot. One context occupied alone over a pause issues below
+        the 91.1% budget (known issues, item 4)
+   14   Passed (make test). top-latency-boundary took 1,970 cycles at 10 iterations against 2,160 when
+        its figure was last recorded, before credit per issued slot
    15   Passed, every job bit-exact (make test)
    16   Passed, every job bit-exact (make test)
    17   Passed, every job bit-exact (make test)
    18   Stated in the interface specification (section 8.5). make target-latency meets the bound on the
         default code
-   19   Passed, every job bit-exact. Issue rate with two or more contexts occupied 92.1% (top-latency-
-        interleave) and 91.8% (top-latency-interleave-soft)
+   19   Passed, every job bit-exact (make test). Issue rate with two or more contexts occupied 92.1%
+        (top-latency-interleave) and 91.8% (top-latency-interleave-soft) when last recorded, before
+        credit per issued slot
    20   Met. make target-latency-toggle 1,687 cycles at 8 iterations against 1,840, top-latency-toggle
         1,532 at 7 against 1,680, with the status bit seen to rise and no bulk admission to the highest
         context after the set
-   21   Every job of the team's run completes, and the longest wait for a context is 65,629 cycles (make
-        target-share-team). 4:2:1:1 on three bulk contexts misses, 27.5% (make target-share-four, known
-        issues, item 1)
+   21   The rule was replaced by the admission tiers of rows 25 and 26. Every job of the team's run
+        completes, and the longest wait for a context is 65,629 cycles (make target-share-team). 4:2:1:1
+        on three bulk contexts misses, 27.5% (make target-share-four, known issues, item 1)
    22   Superseded by credit per issued slot (row 25). Missed. make target-share-four 27.5%,
         top-share-four-reserve 17.8% (known issues, item 1)
    23   Missed. The weight-1 queues of make target-share-four are off by 27.5% and 27.2% (known issues,
