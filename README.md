@@ -37,8 +37,9 @@ other open item are listed in doc/known_issues.rst.
 - Offset min-sum flooding with 5-bit messages (4 to 6 by parameter), programmable
   offset and v2c limit per code slot, early stop on a zero syndrome, a per-job
   iteration cap and a stall stop.
-- Two code slots, each holding any code of up to 20 block rows, 160 block
-  columns and 704 circulants. A column of weight w issues in ceil(w / 4) slots.
+- Two code slots, each holding a code of up to 20 block rows (at most
+  MAX_ROWS), 160 block columns, 704 circulants and 296 issue slots. A column of
+  weight w issues in ceil(w / 4) slots.
 - Hard and soft reads (SOFT1 to SOFT3), merged in the channel memory at one
   beat per cycle and mapped through a per-job copy of one of eight LLR tables.
 - Sense beats checked against their load tag, generation, plane and beat
@@ -91,38 +92,56 @@ register and rule.
 
 ## Build Parameters
 
-| Parameter | Default | Range |
-|---|---|---|
-| Z | 256 | 16, 64, 128, 256 |
-| NUM_CTX | 4 | 2 to 8 |
-| MSG_W | 5 | 4 to 6 |
-| NUM_QUEUES | 16 | 4 to 16 |
-| MAX_ROWS | 20 | multiple of 4, at most 20 |
-| FLOP_BITS | 4,096 | RAM arrays above this size map to macros |
+qld_top takes the parameters below. Software reads all but FLOP_BITS from the
+BUILD register.
 
-The parameter sets built and tested are in dv/builds.mk: default, z128 (eight
-contexts, 6-bit messages), z64 (two contexts, 4-bit messages, four queues),
-z64c3, z64c4 and layout (Z = 16, two contexts, MAX_ROWS = 8).
+| Parameter | Default | Range | Sets |
+|---|---|---|---|
+| Z | 256 | 16, 64, 128, 256 | Circulant size |
+| NUM_CTX | 4 | 2 to 8 | Contexts |
+| MSG_W | 5 | 4 to 6 | Message width in bits |
+| NUM_QUEUES | 16 | 4 to 16 | Descriptor queues |
+| MAX_ROWS | 20 | multiple of 4, at most 20 | Block rows of a code and of the working banks |
+| FLOP_BITS | 4,096 | at most 4,096 | Largest RAM array kept in flops by synthesis. A larger array of at least 32 words maps to macros, and so does every array over 4,096 bits |
+
+The parameter sets that are built and tested are named in dv/builds.mk and
+listed below. make lint checks every one of them.
+
+| Build | Z | NUM_CTX | MSG_W | NUM_QUEUES | MAX_ROWS | Used by |
+|---|---|---|---|---|---|---|
+| default | 256 | 4 | 5 | 16 | 20 | CI tests, make synth, the make target-* runs |
+| z128 | 128 | 8 | 6 | 16 | 20 | CI tests |
+| z64 | 64 | 2 | 4 | 4 | 20 | CI tests, make elab |
+| z64c3 | 64 | 3 | 5 | 7 | 20 | CI tests, make target-share-binary-c3 |
+| z64c4 | 64 | 4 | 5 | 16 | 20 | CI tests |
+| layout | 16 | 2 | 5 | 4 | 8 | CI test, make elab, make synth-layout, make pnr, make gls |
+| layout_rows4 | 16 | 2 | 5 | 4 | 4 | CI test, make pnr-cnu |
 
 ## Layout
+
+The repository holds the folders below.
 
 | Folder | Contents |
 |---|---|
 | rtl/ | SystemVerilog RTL, file list rtl/qld.f |
 | model/ | C++ reference model and the qld_ref tool |
+| ref/ | Floating-point sum-product decoder (spa.py) for make fer |
 | codes/ | Code tables (.qct), generators (.gen) and their search script |
 | dv/ | Harness, unit testbenches, formal proofs, coverage, mutants, test lists, build parameter sets |
-| doc/ | Interface, microarchitecture, verification, synthesis, review and known issues |
+| doc/ | Interface, microarchitecture, verification, synthesis, FER, fair-share model, mutants, review and known issues |
 | syn/ | Elaboration script, synthesis and layout set-up, gate-level testbench |
 | sw/ | Register header qld_regs.h |
+| .ci/ | The CI entry point, run |
 
 ## Running
 
 The tools are Verilator 5, slang, Yosys with read_slang, SymbiYosys with
-yices, eqy, g++ and GNU make, with ccache to share compiled objects between
-the harness builds and the mutant copies. make coverage also needs Debian's
-lcov, and the layout targets the OpenROAD flow in FLOW_HOME. The CI test
-commands are
+yices, eqy, g++, GNU make and Python 3, with ccache to share compiled objects
+between the harness builds and the mutant copies. make elab reads the fakeram
+libraries of the ASAP7 platform in the OpenROAD flow at FLOW_HOME, and the
+synthesis and layout targets run that flow. make fer also needs NumPy, make
+coverage Debian's lcov, and make gls Icarus Verilog. codes/regen.sh needs
+galois and NumPy. The CI test commands are
 
 ```
 make lint elab test JOBS=8
@@ -135,16 +154,17 @@ outside CI because of their length:
 
 | Target | Run |
 |---|---|
-| make target-util, target-share, target-latency | The requirements' targets at the default build, each failing on a miss that doc/known_issues.rst does not list |
+| make target-util, target-share, target-latency | The requirements' targets at the default build (target-share-binary-c3 at z64c3), each failing on a miss that dv/tests/known_misses.txt does not list |
+| make elab-default | The elaboration check of make elab at the default build |
 | make coverage | Line and branch coverage per unit and the functional cover points |
-| make formal | Every proof, the bounded qld_sched proof included |
+| make formal | Every proof and cover task, the bounded qld_sched proof included, and the broken copies |
 | make mutants | Every row of the mutant table |
 | make mutants-record | The equivalence proofs of the mutant table, written to dv/mutants/proofs.tsv. make mutants-ci proves again only a row whose record no longer matches the tree |
 | make fer | FER of the model against the sum-product decoder |
 | make share-model | The pass-level model of the fair-share rules over every share scenario (doc/share_model.rst) |
-| make synth, make synth-layout | Synthesis and timing at the default and layout builds |
-| make pnr, make pnr-UNIT | Unit layouts at the layout build, then make gls |
-| make gls, make gls-top | The layout-build netlist in Icarus |
+| make synth, make synth-layout, make synth-UNIT | Synthesis and timing before placement, of qld_top at the default and layout builds and of one unit at the default build |
+| make pnr, make pnr-UNIT | Unit layouts at the layout build (qld_cnu at layout_rows4), every unit and then make gls, or one unit |
+| make gls, make gls-top | The make synth-layout netlist in Icarus, reset from X and a top-level test against the model |
 
 `make sim` builds the harness at the default parameters as obj/qld_sim, and
 `make model` builds model/qld_ref. Examples:
