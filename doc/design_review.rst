@@ -71,9 +71,9 @@ the review of credit per issued slot and entitled residence.
                                                                                                                   macro bits per context
                                                                                                                   (doc/synthesis.rst)
    10   Layout at Z = 64 cannot route in an hour        High      Layout runs at Z = 16, MAX_ROWS = 8, NUM_CTX =  lint-layout, elab-layout, top-layout,
-                                                                  2, unit by unit, with every RAM of that build   lint-layout_rows4, top-layout-rows4,
-                                                                  over 1,024 bits in macros                       make synth-layout, make pnr-UNIT, make
-                                                                                                                  gls-top, make gls. make synth and timing
+                                                                  2, unit by unit (qld_cnu at MAX_ROWS = 4),      lint-layout_rows4, top-layout-rows4,
+                                                                  with every RAM of that build over 1,024 bits    make synth-layout, make pnr-UNIT, make
+                                                                  and of at least 32 words in macros              gls-top, make gls. make synth and timing
                                                                                                                   at full size
    11   A queue whose last job is decoding gets no      High      A queue counts as backlogged while it has a     unit-sched (backlog and forfeit rules
         credit, so its job waits behind backlogged                waiting descriptor or a job not yet decided,    against its reference)
