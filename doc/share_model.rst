@@ -437,7 +437,7 @@ the lightest queue, which is 11% to 26% of its window share.
    four                          29.8%               27.5%                         17.8%
    binary                        44.8%               43.0%                         55.0%
    team (weight 8 and 4)         34.5%               39.1%                         32.3%
-   binary-c3                     91.6%               92.4%                         32.7%
+   binary-c3                     91.6%               92.4% (z64c3 build)           32.7%
    team-flat                     165.2%              131.2%                        124.8%
    closed                        7.7%                5.2%                          8.5%
    short                         20.0%, issue 100%   59.0%, issue at least 95.2%   27.2%, issue at least 99.7%
@@ -461,9 +461,12 @@ two exceptions and three gaps of more than a few points.
 - short gives 59.0% against 20.0%. The RTL scenario runs on three bulk
   contexts with the reserve set (code r867), where the model's runs on four,
   so two weight-1 queues take turns on one context.
-- binary-c3 gives 32.7% at Z = 64 against 91.6% in the model and 92.4% at the
-  default build. The CI run is shorter (ten measured windows against eighteen)
-  and has fewer jobs a queue (96, 48, 24 and 12). The gap has not been
+- binary-c3 gives 32.7% in top-share-binary-c3 against 91.6% in the model
+  and 92.4% in make target-share-binary-c3. Both RTL runs are on the z64c3
+  build (Z = 64, three contexts), because the scenario needs three contexts,
+  so its default-build column holds the target's run. The CI run is shorter
+  (ten measured windows against eighteen), has fewer jobs a queue (96, 48, 24
+  and 12 against 160, 80, 40 and 20) and another seed. The gap has not been
   explained further.
 - team-flat and soft are reported only, and their figures are set by the
   weight-1 queues, which miss by arithmetic in both.

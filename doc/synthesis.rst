@@ -105,8 +105,8 @@ layout_rows4 of dv/builds.mk, which is the layout build with MAX_ROWS = 4, and
 syn/config.mk gives that build the same FLOP_BITS of 1,024. The banks then
 hold 4 x 16 check states and the row selects are 4 to 1, so the layout shows
 the structure of the unit but not its size at MAX_ROWS = 8. The build passes
-make lint-layout_rows4 and make elab-layout_rows4, but no simulation test runs
-at MAX_ROWS = 4.
+make lint-layout_rows4 and make elab-layout_rows4, and top-layout-rows4 runs
+it in CI on code l420_z16 (four block rows of weight-3 columns).
 
 Timing of a unit alone depends on the SDC's port budget. The port delays are
 measured from the clock pin of one of the unit's own flops (-reference_pin),
@@ -139,7 +139,7 @@ detailed route changed those short paths after the last repair.
 -------------
 
 The figures of Table 3 were measured by make synth on the tree at commit
-4da5fa0, whose RTL is the present RTL. They are taken before placement, with
+4da5fa0, before the fair-share rework of the scheduler. They are taken before placement, with
 ideal clocks and no wire parasitics, so the slack is optimistic. Hold is not
 judged before clock tree synthesis. The last column gives the earlier run on
 commit e865692, which held every unit before the fair-share scheduler, any-row
