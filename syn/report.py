@@ -7,31 +7,16 @@ import argparse
 import json
 import re
 import sys
+from collections import Counter
 from pathlib import Path
 
-CORNERS = ["WC", "BC"]
-CHECKS = ["setup", "hold"]
-DRC_METRIC = "detailedroute__route__drc_errors"
-PATHS_SHOWN = 10
-ELAPSED = re.compile(r"Elapsed time: ([\d:.]+)\[h:\]min:sec\..*Peak memory: (\d+)KB")
+SLACKS = ["slack WC setup", "slack WC hold", "slack BC setup", "slack BC hold"]
+DRC = "detailedroute__route__drc_errors"
+ELAPSED = re.compile(r"Elapsed time: (?:(\d+):)?(\d+):([\d.]+)\[h:\]min:sec.*Peak memory: (\d+)KB")
 
 
-class ReportError(Exception):
+class Failure(Exception):
     pass
-
-
-class Run:
-    def __init__(self, work, build, unit):
-        self.build = build
-        self.name = build if unit == "qld_top" else f"{build}-{unit.removeprefix('qld_')}"
-        for kind in ["reports", "results", "logs"]:
-            setattr(self, kind, work / kind / "asap7" / "qld" / self.name)
-
-
-def read(path):
-    if not path.is_file():
-        raise ReportError(f"missing report {path}")
-    return path.read_text(errors="replace")
 
 
 def show(title, rows):
@@ -46,218 +31,211 @@ def show(title, rows):
 # -----------------------------------------------------------------------------
 # Flow reports
 # -----------------------------------------------------------------------------
-def read_cells(run):
-    table = re.search(r"^ +(\d+) +\S+ +cells\n(.*?)\n\n +Chip area for module .*: ([\d.]+)$",
-                      read(run.reports / "synth_stat.txt"), re.S | re.M)
-    if not table:
-        raise ReportError("synth_stat.txt has no cell table")
-    types = {}
-    for line in table.group(2).splitlines():
+def read_run(work, run, stage, rams=False):
+    reports, logs, results = (work / kind / "asap7" / "qld" / run
+                              for kind in ["reports", "logs", "results"])
+    files = {"stat": reports / "synth_stat.txt", "timing": reports / f"qld_timing_{stage}.txt",
+             "setup": reports / f"qld_paths_{stage}.json"}
+    if stage == "final":
+        files.update(hold=reports / "qld_hold_final.json", route=logs / "5_2_route.json")
+    if rams:
+        files.update(tree=work / run / "ctxmem.json", netlist=results / "1_2_yosys.v")
+    missing = [path.name for path in files.values() if not path.is_file()]
+    if missing:
+        raise Failure(f"missing report {', '.join(missing)} of {run} in {work}")
+    text = {key: path.read_text(errors="replace") for key, path in files.items()}
+
+    # Cell statistics of synthesis
+    stat = re.search(r"^ +(\d+) +\S+ +cells\n(.*?)\n\n +Chip area for module .*: ([\d.]+)$",
+                     text["stat"], re.S | re.M)
+    if not stat:
+        raise Failure("synth_stat.txt has no cell table followed by a chip area")
+    types = Counter()
+    for line in stat.group(2).splitlines():
         row = re.fullmatch(r" +(\d+) +\S+ +(\w+)", line)
         if not row:
-            raise ReportError(f"synth_stat.txt: unparsed line '{line.strip()}'")
-        types[row.group(2)] = int(row.group(1))
-    cells = int(table.group(1))
-    if sum(types.values()) != cells:
-        raise ReportError("synth_stat.txt: the cell types do not add up to the cell count")
-    return cells, float(table.group(3)), types
+            raise Failure(f"synth_stat.txt: unparsed line '{line.strip()}'")
+        types[row.group(2)] += int(row.group(1))
+    if types.total() != int(stat.group(1)):
+        raise Failure("synth_stat.txt: the cell types do not add up to the cell count")
+    figures = {"cells": int(stat.group(1)), "area": float(stat.group(3)),
+               "flops": sum(n for cell, n in types.items() if re.match(r"(ASYNC_)?DFF", cell)),
+               "latches": sum(n for cell, n in types.items() if re.match(r"D[HL]L", cell)),
+               "macros": sorted((cell, n) for cell, n in types.items() if cell.startswith("fake"))}
 
+    # Slack and counts of the timing step
+    keys = SLACKS + ["violations setup", "violations hold"]
+    keys += ["nets routed", "nets open"] if stage == "final" else []
+    for line in text["timing"].splitlines():
+        key, _, value = line.rpartition(" ")
+        try:
+            number = float(value) if key in SLACKS else int(value)
+        except ValueError:
+            key = None
+        if key not in keys:
+            raise Failure(f"qld_timing_{stage}.txt: unparsed line '{line}'")
+        figures[key] = number
+    missing = [key for key in keys if key not in figures]
+    if missing:
+        raise Failure(f"qld_timing_{stage}.txt has no line for " + ", ".join(missing))
 
-def read_timing(run, stage):
-    name = f"qld_timing_{stage}.txt"
-    figures = {}
-    for line in read(run.reports / name).splitlines():
-        words = line.split()
-        if len(words) == 4 and words[0] == "slack" and words[1] in CORNERS and words[2] in CHECKS:
-            figures[(words[1], words[2])] = float(words[3])
-        elif len(words) == 3 and words[0] in ["violations", "nets"] and words[2].isdigit():
-            figures[(words[0], words[1])] = int(words[2])
-        else:
-            raise ReportError(f"{name}: unparsed line '{line}'")
-    needed = [(corner, check) for corner in CORNERS for check in CHECKS]
-    needed += [("violations", check) for check in CHECKS]
-    needed += [("nets", "routed"), ("nets", "open")] if stage == "final" else []
-    for key in needed:
-        if key not in figures:
-            raise ReportError(f"{name} has no line for {' '.join(key)}")
+    # Worst paths, sorted by slack
+    for check in ["setup", "hold"] if stage == "final" else ["setup"]:
+        report = json.loads(text[check])
+        if "checks" not in report:
+            raise Failure(f"{files[check].name} has no checks")
+        figures[check] = sorted(report["checks"], key=lambda path: path["slack"])
+
+    # Router DRC count and sign-off
+    if stage == "final":
+        metrics = json.loads(text["route"])
+        if DRC not in metrics:
+            raise Failure(f"5_2_route.json has no {DRC}")
+        figures["drc"] = int(metrics[DRC])
+        found = [f"negative {key.split()[2]} slack at {key.split()[1]}" for key in SLACKS
+                 if figures[key] < 0]
+        if figures["nets routed"] == 0:
+            found.append("no routed net")
+        if figures["nets open"]:
+            found.append(f"{figures['nets open']} unrouted nets")
+        if figures["drc"]:
+            found.append(f"{figures['drc']} router DRC violations")
+        figures["failures"] = found
+
+    # Run time and peak memory of each step, summed over restarts
+    figures["steps"] = []
+    for log in sorted(logs.glob("1_*.log" if stage == "synth" else "[1-6]_*.log")):
+        times = ELAPSED.findall(log.read_text(errors="replace"))
+        if not times:
+            raise Failure(f"{log.name} has no elapsed time")
+        seconds = sum(int(hours or 0) * 3600 + int(minutes) * 60 + float(rest)
+                      for hours, minutes, rest, _ in times)
+        peak = max(int(kilobytes) for _, _, _, kilobytes in times)
+        figures["steps"].append([log.stem, round(seconds), round(peak / 1024)])
+    if not figures["steps"]:
+        raise Failure(f"no step logs in {logs}")
+    if rams:
+        figures["rams"] = context_rams(json.loads(text["tree"]), text["netlist"])
     return figures
 
 
-def read_drc(run):
-    metrics = json.loads(read(run.logs / "5_2_route.json"))
-    if DRC_METRIC not in metrics:
-        raise ReportError(f"5_2_route.json has no {DRC_METRIC}")
-    return int(metrics[DRC_METRIC])
-
-
-def read_steps(run, stage):
-    steps = []
-    for log in sorted(run.logs.glob("1_*.log" if stage == "synth" else "[1-6]_*.log")):
-        found = ELAPSED.findall(log.read_text(errors="replace"))
-        if not found:
-            raise ReportError(f"{log.name} has no elapsed time")
-        seconds = sum(sum(float(part) * 60 ** i for i, part in enumerate(reversed(text.split(":"))))
-                      for text, _ in found)
-        steps.append([log.stem, round(seconds), round(max(int(kb) for _, kb in found) / 1024)])
-    if not steps:
-        raise ReportError(f"no step logs in {run.logs}")
-    return steps
-
-
-def failures(timing, drc):
-    found = [f"negative {check} slack at {corner}" for corner in CORNERS for check in CHECKS
-             if timing[(corner, check)] < 0]
-    if timing[("nets", "routed")] == 0:
-        found.append("no routed net")
-    if timing[("nets", "open")]:
-        found.append(f"{timing[('nets', 'open')]} unrouted nets")
-    if drc:
-        found.append(f"{drc} router DRC violations")
-    return found
-
-
 # -----------------------------------------------------------------------------
-# RAM bits of one context
+# RAM bits of context 0
 # -----------------------------------------------------------------------------
 # Instances with equal parameters share one body, which slang writes in full
 # once and then names by its address.
-def find_rams(node, bodies, rams):
-    if isinstance(node, list):
-        for item in node:
-            find_rams(item, bodies, rams)
-        return
-    if not isinstance(node, dict) or node.get("isUninstantiated"):
-        return
-    if node.get("kind") == "Instance":
-        body = node["body"]
-        body = bodies[int(body.split()[0])] if isinstance(body, str) else body
-        if body["name"] == "qld_ram_sp":
-            params = {member["name"]: int(re.sub(r"^\d+'d", "", member["value"]))
-                      for member in body["members"] if member.get("name") in ["WORDS", "WIDTH"]}
-            rams.append((node["name"], params["WORDS"] * params["WIDTH"]))
-            return
-        node = body
-    for value in node.values():
-        find_rams(value, bodies, rams)
-
-
-def show_context_bits(work, build, run):
-    tree = json.loads(read(work / build / "ctxmem.json"))
+def context_rams(tree, netlist):
     bodies = {}
+    rams = []
     stack = [tree]
     while stack:
         node = stack.pop()
-        if isinstance(node, dict) and node.get("kind") == "InstanceBody":
-            bodies[node["addr"]] = node
-        stack.extend(node.values() if isinstance(node, dict) else
-                     node if isinstance(node, list) else [])
-    rams = []
-    find_rams(tree, bodies, rams)
-
-    groups = {}
-    for name, bits in rams:
-        group = groups.setdefault(re.sub(r"^u_|_ram$", "", name), [0, 0, 0, {}])
-        group[0] += 1
-        group[1] += bits
-    macro = re.compile(r"^\s*(fakeram7_(\d+)x(\d+))\s+\\?g_ctx\[0\]\.u_ctxmem\.\S*?u_(\w+?)_ram\.")
-    for line in read(run.results / "1_2_yosys.v").splitlines():
-        found = macro.match(line)
-        if found:
-            if found.group(4) not in groups:
-                raise ReportError(f"macro of an unknown RAM: {line.strip()}")
-            group = groups[found.group(4)]
-            group[2] += int(found.group(2)) * int(found.group(3))
-            group[3][found.group(1)] = group[3].get(found.group(1), 0) + 1
+        if isinstance(node, list):
+            stack += node
+        if not isinstance(node, dict) or node.get("isUninstantiated"):
+            continue
+        stack += node.values()
+        if node.get("kind") == "InstanceBody" and node["name"] == "qld_ram_sp":
+            size = {member["name"]: int(member["value"].split("'d")[-1])
+                    for member in node["members"] if member.get("name") in ["WORDS", "WIDTH"]}
+            bodies[node["addr"]] = size["WORDS"] * size["WIDTH"]
+        if node.get("kind") == "Instance":
+            body = node["body"]
+            address, module = ((body["addr"], body["name"]) if isinstance(body, dict) else
+                               (int(body.split()[0]), body.split()[1]))
+            if module == "qld_ram_sp":
+                rams.append((re.sub(r"^u_|_ram$", "", node["name"]), address))
     if not rams:
-        raise ReportError("no qld_ram_sp instance in the context memory")
+        raise Failure("no qld_ram_sp instance in the context memory")
+    arrays = Counter(kind for kind, _ in rams)
+    logical = Counter()
+    for kind, address in rams:
+        logical[kind] += bodies[address]
+
+    # Macros of context 0 in the netlist
+    macro = re.compile(r"^\s*(fakeram7_(\d+)x(\d+))\s+\\?g_ctx\[0\]\.u_ctxmem\.\S*?u_(\w+?)_ram\.")
+    macro_bits = Counter()
+    macros = {kind: Counter() for kind in arrays}
+    for line in netlist.splitlines():
+        found = macro.match(line)
+        if found and found.group(4) not in macros:
+            raise Failure(f"macro of an unknown RAM: {line.strip()}")
+        if found:
+            macro_bits[found.group(4)] += int(found.group(2)) * int(found.group(3))
+            macros[found.group(4)][found.group(1)] += 1
 
     rows = [["RAM", "Arrays", "Logical bits", "Macro bits", "Macros"]]
-    for kind, (arrays, logical, macro_bits, macros) in sorted(groups.items()):
-        rows.append([kind, arrays, logical, macro_bits,
-                     ", ".join(f"{n} {cell}" for cell, n in sorted(macros.items())) or "flops"])
-    rows.append(["total", len(rams), sum(g[1] for g in groups.values()),
-                 sum(g[2] for g in groups.values()), ""])
-    show("RAM bits of one context", rows)
+    rows += [[kind, arrays[kind], logical[kind], macro_bits[kind],
+              ", ".join(f"{n} {cell}" for cell, n in sorted(macros[kind].items())) or "flops"]
+             for kind in sorted(arrays)]
+    rows.append(["total", len(rams), logical.total(), macro_bits.total(), ""])
+    return rows
 
 
 # -----------------------------------------------------------------------------
 # Printing
 # -----------------------------------------------------------------------------
-def show_paths(title, path):
-    checks = json.loads(read(path))
-    if "checks" not in checks:
-        raise ReportError(f"{path.name} has no checks")
+def show_paths(title, paths):
     rows = [["Startpoint", "Endpoint", "Slack (ps)"]]
     seen = set()
-    for check in sorted(checks["checks"], key=lambda check: check["slack"]):
+    for path in paths:
         # One row per pair of buses, so one wide register does not fill the table
-        bus = tuple(re.sub(r"\[\d+\]", "[*]", check[end]) for end in ["startpoint", "endpoint"])
-        if bus not in seen and len(rows) <= PATHS_SHOWN:
+        bus = tuple(re.sub(r"\[\d+\]", "[*]", path[end]) for end in ["startpoint", "endpoint"])
+        if bus not in seen and len(rows) <= 10:
             seen.add(bus)
-            rows.append([check["startpoint"], check["endpoint"], f"{check['slack'] * 1e12:.1f}"])
+            rows.append([path["startpoint"], path["endpoint"], f"{path['slack'] * 1e12:.1f}"])
     show(title, rows)
 
 
-def show_run(work, build, unit, stage):
-    run = Run(work, build, unit)
-    cells, area, types = read_cells(run)
-    timing = read_timing(run, stage)
-    steps = read_steps(run, stage)
-    drc = read_drc(run) if stage == "final" else None
+def show_run(work, run, stage, rams):
+    figures = read_run(work, run, stage, rams)
+    macros = figures["macros"]
+    print(f"{run}, {'synthesis' if stage == 'synth' else 'layout'}")
+    show("Cells", [["Cells", figures["cells"]], ["Flops", figures["flops"]],
+                   ["Latches", figures["latches"]], ["Macros", sum(n for _, n in macros)],
+                   ["Area (um2)", round(figures["area"])]] + macros)
+    if rams:
+        show("RAM bits of one context", figures["rams"])
 
-    flops = sum(n for name, n in types.items() if re.match(r"(ASYNC_)?DFF", name))
-    latches = sum(n for name, n in types.items() if re.match(r"D[HL]L", name))
-    macros = {name: n for name, n in types.items() if name.startswith("fake")}
-    print(f"{unit}, build {build}, {'synthesis' if stage == 'synth' else 'layout'}")
-    show("Cells", [["Cells", cells], ["Flops", flops], ["Latches", latches],
-                   ["Macros", sum(macros.values())], ["Area (um2)", round(area)]] +
-         [[name, n] for name, n in sorted(macros.items())])
-    if stage == "synth" and unit == "qld_top":
-        show_context_bits(work, build, run)
-
+    checks = ["setup", "hold"] if stage == "final" else ["setup"]
     rows = [["Corner", "Check", "Worst slack (ps)"]]
-    rows += [[corner, check, f"{timing[(corner, check)]:.1f}"] for corner in CORNERS
-             for check in CHECKS if stage == "final" or (corner, check) == ("WC", "setup")]
-    rows += [["all", f"{check} violations", timing[("violations", check)]] for check in CHECKS
-             if stage == "final" or check == "setup"]
+    rows += [key.split()[1:] + [f"{figures[key]:.1f}"] for key in SLACKS
+             if stage == "final" or key == "slack WC setup"]
+    rows += [["all", f"{check} violations", figures[f"violations {check}"]] for check in checks]
     show("Timing", rows)
-    show_paths("Worst setup paths at WC", run.reports / f"qld_paths_{stage}.json")
+    show_paths("Worst setup paths at WC", figures["setup"])
     if stage == "final":
-        show_paths("Worst hold paths at BC", run.reports / f"qld_hold_{stage}.json")
-        show("Routing", [["Routed nets", timing[("nets", "routed")]],
-                         ["Unrouted nets", timing[("nets", "open")]],
-                         ["Router DRC violations", drc]])
+        show_paths("Worst hold paths at BC", figures["hold"])
+        show("Routing", [["Routed nets", figures["nets routed"]],
+                         ["Unrouted nets", figures["nets open"]],
+                         ["Router DRC violations", figures["drc"]]])
+    steps = figures["steps"]
     show("Run time", [["Step", "Elapsed (s)", "Peak memory (MB)"]] + steps +
          [["total", sum(step[1] for step in steps), max(step[2] for step in steps)]])
     if stage == "synth":
         return []
 
-    found = failures(timing, drc)
+    found = figures["failures"]
     print("\nSign-off: " + ("pass" if not found else "fail, " + ", ".join(found)))
     return found
 
 
-def show_summary(work, build, units):
-    rows = [["Unit", "Build", "Cells", "Routed", "Unrouted", "DRC", "WC setup", "WC hold",
-             "BC setup", "BC hold", "Minutes", "Peak MB", "Result"]]
+def show_summary(work, runs):
+    rows = [["Run", "Cells", "Routed", "Unrouted", "DRC", "WC setup", "WC hold", "BC setup",
+             "BC hold", "Minutes", "Peak MB", "Result"]]
     errors = []
-    for entry in units:
-        unit, _, unit_build = entry.partition(":")
-        run = Run(work, unit_build or build, unit)
+    for run in runs:
         try:
-            cells = read_cells(run)[0]
-            timing = read_timing(run, "final")
-            drc = read_drc(run)
-            steps = read_steps(run, "final")
-        except (ReportError, KeyError, ValueError) as error:
-            errors.append(f"{unit}: {error}")
-            rows.append([unit, run.build] + ["-"] * 10 + ["missing"])
+            figures = read_run(work, run, "final")
+        except (Failure, KeyError, ValueError) as error:
+            errors.append(f"{run}: {error}")
+            rows.append([run] + ["-"] * 10 + ["missing"])
             continue
-        found = failures(timing, drc)
-        errors += [f"{unit}: {text}" for text in found]
-        rows.append([unit, run.build, cells, timing[("nets", "routed")],
-                     timing[("nets", "open")], drc] +
-                    [f"{timing[(corner, check)]:.1f}" for corner in CORNERS for check in CHECKS] +
+        found = figures["failures"]
+        errors += [f"{run}: {text}" for text in found]
+        steps = figures["steps"]
+        rows.append([run] + [figures[key] for key in ["cells", "nets routed", "nets open", "drc"]] +
+                    [f"{figures[key]:.1f}" for key in SLACKS] +
                     [round(sum(step[1] for step in steps) / 60), max(step[2] for step in steps),
                      "fail" if found else "pass"])
     show("Unit layouts (slack in ps, cells after synthesis)", rows)
@@ -268,23 +246,21 @@ def show_summary(work, build, units):
 # Main
 # -----------------------------------------------------------------------------
 def main():
-    parser = argparse.ArgumentParser(description="Print the figures of an OpenROAD flow run")
-    parser.add_argument("--work", type=Path, required=True, help="flow WORK_HOME")
-    parser.add_argument("--build", required=True, help="build name from dv/builds.mk")
-    parser.add_argument("--unit", default="qld_top", help="design laid out, qld_top or one unit")
-    parser.add_argument("--stage", choices=["synth", "final"])
-    parser.add_argument("--summary", nargs="+", metavar="UNIT[:BUILD]",
-                        help="one line per unit layout instead of one run")
+    parser = argparse.ArgumentParser(description="Print the figures of OpenROAD flow runs")
+    parser.add_argument("work", type=Path, help="flow WORK_HOME")
+    parser.add_argument("stage", choices=["synth", "final", "summary"])
+    parser.add_argument("runs", nargs="+", help="flow variant, such as layout-vnu")
+    parser.add_argument("--rams", action="store_true", help="RAM bits of context 0 of qld_top")
     args = parser.parse_args()
-    if not args.summary and not args.stage:
-        parser.error("--stage or --summary is required")
+    if args.stage != "summary" and len(args.runs) != 1:
+        parser.error("synth and final take one run")
 
     try:
-        if args.summary:
-            errors = show_summary(args.work, args.build, args.summary)
+        if args.stage == "summary":
+            errors = show_summary(args.work, args.runs)
         else:
-            errors = show_run(args.work, args.build, args.unit, args.stage)
-    except (ReportError, KeyError, ValueError) as error:
+            errors = show_run(args.work, args.runs[0], args.stage, args.rams)
+    except (Failure, KeyError, ValueError) as error:
         errors = [str(error)]
     for error in errors:
         print(f"error: {error}", file=sys.stderr)

@@ -5,7 +5,7 @@
 SYN_HOME   ?= $(abspath $(OBJ))/syn
 SYN_CONFIG := $(CURDIR)/syn/config.mk
 SYN_CORES  ?= 4
-SYN_REPORT  = python3 syn/report.py --work $(SYN_HOME)
+SYN_REPORT  = python3 syn/report.py $(SYN_HOME)
 
 # Units laid out one by one at the layout build, largest first
 PNR_UNITS  := qld_cnu qld_vnu qld_sched qld_intake qld_ctxmem qld_perm qld_seq qld_out \
@@ -103,7 +103,7 @@ define syn_synth
 	  --ast-json $(SYN_HOME)/$(1)/ctxmem.json --ast-json-scope 'qld_top.g_ctx[0].u_ctxmem'
 	$(call syn_flow,$(1)) synth
 	$(call syn_flow,$(1)) run RUN_SCRIPT=$(SYN_HOME)/timing.tcl QLD_STAGE=synth RUN_LOG_NAME_STEM=qld_timing_synth
-	set -o pipefail; $(SYN_REPORT) --build $(1) --stage synth | tee $(SYN_HOME)/$(1)/synth_report.txt
+	set -o pipefail; $(SYN_REPORT) synth $(1) --rams | tee $(SYN_HOME)/$(1)/synth_report.txt
 endef
 
 synth: syn-check $(SYN_HOME)/timing.tcl
@@ -117,8 +117,7 @@ $(SYN_UNIT_RUNS): synth-%: syn-check $(SYN_HOME)/timing.tcl
 	@mkdir -p $(SYN_HOME)/default-$*
 	$(call syn_flow,default,qld_$*) synth
 	$(call syn_flow,default,qld_$*) run RUN_SCRIPT=$(SYN_HOME)/timing.tcl QLD_STAGE=synth RUN_LOG_NAME_STEM=qld_timing_synth
-	set -o pipefail; $(SYN_REPORT) --build default --unit qld_$* --stage synth | \
-	  tee $(SYN_HOME)/default-$*/synth_report.txt
+	set -o pipefail; $(SYN_REPORT) synth default-$* | tee $(SYN_HOME)/default-$*/synth_report.txt
 
 # -----------------------------------------------------------------------------
 # Layout through route, unit by unit at the layout build
@@ -131,15 +130,15 @@ $(PNR_RUNS): pnr-%: syn-check $(SYN_HOME)/timing.tcl
 	$(call syn_flow,$(call pnr_build,qld_$*),qld_$*) finish
 	$(call syn_flow,$(call pnr_build,qld_$*),qld_$*) run RUN_SCRIPT=$(SYN_HOME)/timing.tcl \
 	  QLD_STAGE=final RUN_LOG_NAME_STEM=qld_timing_final
-	set -o pipefail; $(SYN_REPORT) --build $(call pnr_build,qld_$*) --unit qld_$* --stage final | \
+	set -o pipefail; $(SYN_REPORT) final $(call pnr_build,qld_$*)-$* | \
 	  tee $(SYN_HOME)/$(call pnr_build,qld_$*)-$*/pnr_report.txt
 
 # The summary is printed even when a unit fails, and then fails too
 pnr: syn-check $(SYN_HOME)/timing.tcl
 	status=0; \
 	$(MAKE) --no-print-directory -k $(PNR_RUNS) gls || status=1; \
-	set -o pipefail; $(SYN_REPORT) --build layout \
-	  --summary $(foreach unit,$(PNR_UNITS),$(unit):$(call pnr_build,$(unit))) | \
+	set -o pipefail; $(SYN_REPORT) summary \
+	  $(foreach unit,$(PNR_UNITS),$(call pnr_build,$(unit))-$(unit:qld_%=%)) | \
 	  tee $(SYN_HOME)/pnr_summary.txt || status=1; \
 	exit $$status
 
