@@ -486,11 +486,12 @@ machine.
    qld_out       6,395   1,166  none                +1092.9   ctx_info_i to the eligible vector       15 s
    ==========  =======  ======  ==================  ========  ======================================  ==========
 
-qld_sched was synthesized alone again by make synth-sched on three trees of
+qld_sched was synthesized alone again by make synth-sched on four trees of
 the scheduler rework, given in Table 11. Commit afaaa2a holds the scheduler
 before credit per issued slot and the admission tiers, 83cf9b4 holds them
-with the summed bulk weight of qld_admit formed as a chain of adders, and
-4fb0a5e, whose RTL is that of the present tree, forms it as a balanced tree.
+with the summed bulk weight of qld_admit formed as a chain of adders, 4fb0a5e
+forms it as a balanced tree, and 2f2e486, whose RTL is that of the present
+tree, registers BUCKET_RATE and BUCKET_DEPTH in qld_share.
 The first figure for afaaa2a is the first of that tree at the default build,
 because its earlier runs were at the layout build only.
 
@@ -508,22 +509,26 @@ because its earlier runs were at the layout build only.
    4fb0a5e   70,328   7,755   -56.6      sched_cfg_i (BUCKET_RATE) to the bucket level of
                                          qld_share (17 endpoints failing). pass_result_i to
                                          code_busy_o +6.0
+   2f2e486   71,470   7,771   +72.1      pass_result_i to at_cap_q. pass_result_i to
+                                         code_busy_o +131.1, sched_cfg_i to the round span
+                                         of qld_share_credit +154.3. The bucket level is
+                                         not among the ten worst endpoints
    ========  =======  ======  =========  ==================================================
 
-The present RTL fails setup by 56.6 ps at WC before placement, on 17
-endpoints of the token-bucket level. The path starts at sched_cfg_i, whose SDC
-budget takes 30% of the period, and runs through the refill, the cap, the
-debit and the debt floor of the level in one cycle. The same path had +84.0 ps
-on afaaa2a, where the logic of the bucket is the same, so the difference comes
-from the mapping of the larger module. Registering BUCKET_RATE and the cap in
-qld_share would take the port budget off the path at the cost of one cycle of
-delay after a register write. That change has not been made, and the path is
-listed in the known issues. The worst paths from pass_result_i to the pass
-decision moved from -182.7 ps to +6.0 ps between the last two runs with no
+On 4fb0a5e the design failed setup by 56.6 ps at WC before placement, on 17
+endpoints of the token-bucket level. The path started at sched_cfg_i, whose
+SDC budget takes 30% of the period, and ran through the refill, the cap, the
+debit and the debt floor of the level in one cycle. Commit 2f2e486 registers
+BUCKET_RATE and BUCKET_DEPTH beside the bucket, so a rate write takes effect
+one cycle later (interface specification, section 8.2), and the refill path
+starts at flops. qld_sched then meets 450 MHz at WC before placement with
++72.1 ps, on a path from pass_result_i, whose port budget also takes 30% of the
+period. The worst paths from pass_result_i to the pass decision moved from
+-182.7 ps on 83cf9b4 to +6.0 ps on 4fb0a5e and +131.1 ps on 2f2e486 with no
 change to their logic, which shows how much the mapping of this module varies
-with the rest of it. The runs took 9 to 35 minutes on the loaded machine. The
-credit per issued slot and the admission tiers add about 17,000 cells and
-2,000 flops to qld_sched.
+with the rest of it. The runs took 9 to 35 minutes on the loaded machine (14
+minutes and 694 MB for 2f2e486). The credit per issued slot and the admission
+tiers add about 18,000 cells and 2,000 flops to qld_sched.
 
 qld_ctxmem holds the RAMs of one context. make synth-ctxmem maps them into 80
 fakeram7_128x64 and one fakeram7_256x256, which is 720,896 macro bits per
