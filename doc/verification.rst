@@ -151,6 +151,32 @@ context is free. The sense requests show the context of every admission, so
 a bulk job admitted to the highest context from the cycle in which a write
 that sets the reserve completes is an error.
 
+With --bucket-change C:R:D the harness writes BUCKET_RATE R and BUCKET_DEPTH
+D (either can be left as it is) C cycles after traffic starts, reads
+BUCKET_LEVEL after a depth write and takes a counter snapshot, which starts a
+new span. With C:R:D:latency the writes also wait for a latency job to hold a
+context. The option needs one latency queue and --latency-tokens, so every
+latency job starts with a pass of tokens and keeps priority to its end. The
+checks follow from section 8.2 of the interface specification:
+
+* Every BUCKET_LEVEL read lies between the depth in force and minus the debt
+  of one capped latency job, which is (iter_cap + 1) x S slots. The first
+  read after a depth write shows the bucket filled, less at most one slot for
+  each cycle since the write.
+* The latency-class slots of a span stay within its allowance. This is the
+  refill at the span's rate up to the next write, plus the depth, plus one
+  capped latency job, plus one slot for each cycle between the next write and
+  the snapshot that ends the span. The old rate may refill for two cycles
+  after a rate write, and that is added as well.
+* After a rate of 0 is raised to R by a write at cycle W, refilling starts at
+  cycle E, the later of W + 2 and the status beat of the latency job in
+  flight at W. The bucket must hold a pass S from cycle E + ceil((S + F) x
+  256 / R), where F is the debt of one capped latency job, or from cycle T +
+  ceil((S - L) x 256 / R) where a read in the refill shows level L at cycle
+  T. Every later read shows at least S until the next latency job is
+  accepted. That job must be accepted within its release gap and 256 cycles
+  of polling, and it must meet the latency bound from its acceptance.
+
 A run with --assert-targets exits with status 2 when targets were missed and
 every other check passed, and with status 1 on any functional error. Each
 make target-* rule runs its scenario that way through dv/run_target.sh. A
@@ -291,6 +317,11 @@ dv/builds.mk. Table 5 lists them.
    interleave                       decoding contexts, issue rate asserted
    top-latency-          z64c3      The same with SOFT3 bulk loads
    interleave-soft
+   top-latency-bucket-   z64c3      BUCKET_RATE and BUCKET_DEPTH rewritten six times under
+   change                           latency and bulk traffic (--bucket-change), the level
+                                    within the depth in force, latency slots of every span
+                                    within the bucket's allowance, priority regained after a
+                                    rate of 0 is raised, latency bound asserted
    top-lanes             default    Weight-4 columns on rows 0, 4, 8 and 12 and five rows that
                                     pairwise share columns (any row from every lane)
    top-weights           default    Columns of weight 1, 5, 9 and 20, hold 4

@@ -720,6 +720,22 @@ TOP_ARGS_latency-restore := --code r889_z64.qct --queues 3 --latency-queues 2 --
                             --latency-tokens --latency-target --perf --assert-targets \
                             --name ci-restore --seed 211
 
+# The token bucket rewritten under latency and bulk traffic. The depth is
+# lowered below the level and raised, and the rate is set to 0 twice and
+# raised again by a rate write alone, so the bucket refills from where the
+# latency jobs left it.
+TOP_NAMES    += latency-bucket-change
+TOP_BIN_latency-bucket-change  := $(TB_SIM_Z64C3)
+TOP_ARGS_latency-bucket-change := --code r889_z64.qct --queues 3 --latency-queues 2 \
+                                  --queue-jobs 6,8,24 --queue-rber 2e-2,7.5e-3,4e-3 \
+                                  --queue-cap 60,60,12 --bucket-rate 64 --bucket-depth 288 \
+                                  --latency-tokens --bucket-change 12000:256:144:latency \
+                                  --bucket-change 24000:0:432:latency --bucket-change 36000:96:- \
+                                  --bucket-change 48000:-:1024:latency \
+                                  --bucket-change 60000:0:-:latency --bucket-change 70000:32:- \
+                                  --latency-target --assert-targets --name bucket-change \
+                                  --seed 241
+
 # The interleave case with SOFT3 bulk loads
 TOP_NAMES    += latency-interleave-soft
 TOP_BIN_latency-interleave-soft  := $(TB_SIM_Z64C3)

@@ -471,6 +471,9 @@ bool Bench::program() {
     write_reg(reg.addr, static_cast<uint32_t>(reg.value));
     expect_reg(reg.addr, static_cast<uint32_t>(reg.value), reg.name);
   }
+  bucket_rate_now_  = std::max(options_.bucket_rate, 0);
+  bucket_depth_now_ = std::max(options_.bucket_depth, 0);
+  fill_pending_     = false;
   if (options_.credit_limit >= 0) {
     const uint32_t limits = static_cast<uint32_t>(options_.credit_limit) |
                             (static_cast<uint32_t>(options_.debt_limit) << 16);
@@ -709,6 +712,7 @@ int Bench::run() {
       reserve_step();
       tokens_step();
       class_change_step();
+      bucket_step();
       if (options_.share_window > 0 && cycle_ >= next_snapshot_) {
         request_snapshot();
         next_snapshot_ += options_.share_window;
@@ -833,6 +837,7 @@ int Bench::report() {
   report_schedule();
   report_reserve();
   report_class_changes();
+  report_bucket();
   if (worst) {
     std::printf(
         "qld_sim: latency class: %d jobs into an idle queue, worst %llu cycles at %d iterations, "

@@ -134,6 +134,12 @@ constexpr uint64_t BOUNDARY_SLACK = 8;
 constexpr uint64_t STATUS_POLL  = 32;
 constexpr uint64_t TOKENS_RETRY = 64;
 
+// Bucket rewrites: BUCKET_LEVEL poll period, and the cycles the harness may
+// take to release a latency job once the bucket holds a pass, beyond the
+// release gap (a retry period and the background accesses queued before it)
+constexpr uint64_t LEVEL_POLL     = 256;
+constexpr uint64_t RELEASE_DELAY  = TOKENS_RETRY + 192;
+
 // Targets of the requirements
 constexpr double TARGET_ISSUE_TWO = 0.90;
 constexpr double TARGET_ISSUE_ONE = 144.0 / 158.0;
@@ -243,6 +249,15 @@ struct Options {
   int credit_limit         = -1;
   int debt_limit           = -1;
   int share_grace          = -1;
+
+  // token bucket rewritten in mid-traffic, -1 leaves a register as it is
+  struct BucketChange {
+    uint64_t cycle    = 0;
+    int rate          = -1;
+    int depth         = -1;
+    bool with_latency = false;
+  };
+  std::vector<BucketChange> bucket_changes;
 };
 
 bool parse_options(int argc, char** argv, Options& options, std::string& error);
@@ -490,6 +505,12 @@ class Bench {
   bool request_class_ok(int queue, bool latency) const;
   void report_class_changes();
 
+  // token bucket rewritten in mid-traffic
+  void bucket_step();
+  void check_bucket_level(const ApbResult& result);
+  int latency_debt() const;
+  void report_bucket();
+
   // scheduling trace and directed latency cases
   void watch_schedule();
   void trace_window(uint64_t start, uint64_t end);
@@ -680,6 +701,42 @@ class Bench {
   int changes_busy_queue_  = 0;
   int changed_requests_    = 0;
   bool forgiven_missing_   = false;
+
+  // Token bucket as last written, one span per rewrite. A span starts at the
+  // counter snapshot taken after its writes.
+  struct BucketSpan {
+    uint64_t written   = 0;
+    uint64_t rate_at   = 0;
+    int rate           = 0;
+    int old_rate       = 0;
+    int depth          = 0;
+    bool rate_written  = false;
+    bool depth_written = false;
+    bool latency_busy  = false;
+    size_t snapshot    = 0;
+  };
+  struct BucketSnapshot {
+    uint64_t cycle   = 0;
+    uint32_t charged = 0;
+    bool valid       = false;
+  };
+  struct LevelRead {
+    uint64_t decode = 0;
+    int32_t level   = 0;
+    bool latency    = false;
+  };
+  int bucket_rate_now_          = 0;
+  int bucket_depth_now_         = 0;
+  uint64_t depth_written_at_    = 0;
+  bool fill_pending_            = false;
+  size_t next_bucket_change_    = 0;
+  bool bucket_busy_             = false;
+  bool level_busy_              = false;
+  uint64_t next_level_poll_     = 0;
+  int fills_checked_            = 0;
+  std::vector<BucketSpan> bucket_spans_;
+  std::vector<BucketSnapshot> bucket_snapshots_;
+  std::vector<LevelRead> level_reads_;
 
   // latency jobs released once the bucket holds a pass
   std::array<bool, MAX_QUEUES> tokens_ok_{};

@@ -162,6 +162,27 @@ bool parse_class_change(const std::string& text, std::vector<Options::ClassChang
   return true;
 }
 
+// CYCLE:RATE:DEPTH[:latency], a register given as - is not written
+bool parse_bucket_change(const std::string& text, std::vector<Options::BucketChange>& changes) {
+  const std::vector<std::string> items = split(text, ':');
+  if (items.size() != 3 && !(items.size() == 4 && items[3] == "latency")) return false;
+  long long cycle = 0;
+  if (!to_long(items[0], cycle) || cycle < 1) return false;
+  Options::BucketChange change;
+  change.cycle        = static_cast<uint64_t>(cycle);
+  change.with_latency = items.size() == 4;
+  int* fields[2] = {&change.rate, &change.depth};
+  for (int i = 0; i < 2; ++i) {
+    if (items[i + 1] == "-") continue;
+    long long value = 0;
+    if (!to_long(items[i + 1], value) || value < 0 || value > 0xFFFF) return false;
+    *fields[i] = static_cast<int>(value);
+  }
+  if (change.rate < 0 && change.depth < 0) return false;
+  changes.push_back(change);
+  return true;
+}
+
 // Options of the contract cases, kept in one block
 bool parse_contract_option(const std::string& name, const std::string& value, Options& options,
                            bool& ok) {
@@ -273,6 +294,9 @@ bool schedule_option(const std::string& name, const std::string& value, Options&
          limits[0] <= 0xFFFF && limits[1] >= 0 && limits[1] <= 0xFFFF;
     options.credit_limit = ok ? limits[0] : -1;
     options.debt_limit   = ok ? limits[1] : -1;
+  } else if (name == "--bucket-change") {
+    ok           = parse_bucket_change(value, options.bucket_changes);
+    options.perf = true;
   } else if (name == "--share-grace") {
     ok = to_long(value, number) && number >= 0 && number <= 0xFFFFF;
     options.share_grace = static_cast<int>(number);
@@ -407,7 +431,14 @@ void print_usage() {
       "  --class-change C:Q:W:K  at cycle C of traffic, once queue Q holds jobs, write its\n"
       "                          QUEUE_CFG with weight W and class K (bulk or latency), repeatable\n"
       "  --share-limit C,D       SHARE_LIMIT register, credit limit C and debt limit D in slots\n"
-      "  --share-grace N         SHARE_GRACE register (cycles)\n");
+      "  --share-grace N         SHARE_GRACE register (cycles)\n"
+      "token bucket rewrites:\n"
+      "  --bucket-change C:R:D[:latency]\n"
+      "                          at cycle C of traffic (and with latency, once a latency job\n"
+      "                          holds a context) write BUCKET_RATE R and BUCKET_DEPTH D, either\n"
+      "                          may be - to leave it, then snapshot the counters. Repeatable.\n"
+      "                          The bucket level, the latency-class slots of every span between\n"
+      "                          rewrites and the refill after a rate of 0 are checked\n");
 }
 
 bool parse_options(int argc, char** argv, Options& options, std::string& error) {
@@ -705,6 +736,24 @@ bool parse_options(int argc, char** argv, Options& options, std::string& error) 
     }
     std::stable_sort(options.class_changes.begin(), options.class_changes.end(),
                      [](const Options::ClassChange& a, const Options::ClassChange& b) {
+                       return a.cycle < b.cycle;
+                     });
+  }
+  if (!options.bucket_changes.empty()) {
+    if (options.latency_queues.size() != 1 || !options.latency_tokens ||
+        options.bucket_rate < 0 || options.bucket_depth < 0) {
+      error = "--bucket-change needs one latency queue, --latency-tokens, --bucket-rate and "
+              "--bucket-depth";
+      return false;
+    }
+    if (options.share_window > 0 || !options.class_changes.empty() ||
+        options.reserve_toggle > 0 || !options.reset_at.empty()) {
+      error = "--bucket-change does not mix with --share-window, --class-change, "
+              "--reserve-toggle or --reset-at";
+      return false;
+    }
+    std::stable_sort(options.bucket_changes.begin(), options.bucket_changes.end(),
+                     [](const Options::BucketChange& a, const Options::BucketChange& b) {
                        return a.cycle < b.cycle;
                      });
   }

@@ -114,25 +114,14 @@ void Bench::request_snapshot() {
     };
     background_.push_back(std::move(deficit));
   }
-  // The live bucket level never passes the programmed depth. It may be in
-  // debt by at most the capped passes of one latency job.
+  // The live bucket level never passes the depth in force. It may be in debt
+  // by at most the capped passes of one latency job.
   if (options_.bucket_depth >= 0) {
     BackgroundAccess level;
     level.addr = REG_BUCKET_LEVEL;
     level.done = [this](const ApbResult& result) {
       snapshot_error_ = snapshot_error_ || result.error || result.waits != 0;
-      const int32_t tokens = static_cast<int32_t>(result.rdata);
-      int debt             = 0;
-      for (int q = 0; q < options_.queues; ++q) {
-        if (!is_latency(q)) continue;
-        for (int slots : code_slots_) debt = std::max(debt, (queue_cap(q) + 1) * slots);
-      }
-      if (!result.error && (tokens > options_.bucket_depth || tokens < -debt)) {
-        char text[120];
-        std::snprintf(text, sizeof text, "BUCKET_LEVEL reads %d, BUCKET_DEPTH is %d", tokens,
-                      options_.bucket_depth);
-        fail(nullptr, text);
-      }
+      if (!result.error) check_bucket_level(result);
     };
     background_.push_back(std::move(level));
   }
@@ -146,6 +135,16 @@ void Bench::snapshot_done(const Snapshot& taken) {
   snapshot_busy_ = false;
   Snapshot snapshot = taken;
   snapshot.valid    = !snapshot_error_;
+  if (!options_.bucket_changes.empty()) {
+    BucketSnapshot entry;
+    entry.cycle = snapshot.cycle;
+    entry.valid = snapshot.valid;
+    for (int q = 0; q < options_.queues; ++q) {
+      if (is_latency(q)) entry.charged += snapshot.charged[q];
+    }
+    bucket_snapshots_.push_back(entry);
+  }
+
   if (!snapshot.valid) {
     if (snapshots_ == 0 || last_snapshot_.valid) {
       fail(nullptr,

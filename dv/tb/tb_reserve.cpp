@@ -124,6 +124,7 @@ void Bench::tokens_step() {
         tokens_ok_[q] = true;
         return;
       }
+      check_bucket_level(result);
       const int32_t level = static_cast<int32_t>(result.rdata);
       const int need      = code_slots_[jobs_[pending_[q].front()].code_slot];
       if (level >= need) {
