@@ -105,6 +105,16 @@ void Bench::bucket_step() {
   }
   if (change.with_latency && !latency_busy) return;
   ++next_bucket_change_;
+
+  // A latency job released on a pass of tokens must still find one at its
+  // pass 0, or the allowance below no longer holds
+  const int pass = *std::max_element(code_slots_.begin(), code_slots_.end());
+  if (change.depth >= 0 && change.depth < pass) {
+    char text[120];
+    std::snprintf(text, sizeof text, "bucket change: depth %d holds no pass of %d slots",
+                  change.depth, pass);
+    fail(nullptr, text);
+  }
   bucket_busy_ = true;
 
   BucketSpan span;
