@@ -163,6 +163,9 @@ checks follow from section 8.2 of the interface specification:
   of one capped latency job, which is (iter_cap + 1) x S slots. The first
   read after a depth write shows the bucket filled, less at most one slot for
   each cycle since the write.
+* Between two reads of one span with no latency job in flight, the level
+  rises by floor(R x D / 256) slots or one more over D cycles at rate R, and
+  stops at the depth. A rate write counts from the second cycle after it.
 * The latency-class slots of a span stay within its allowance. This is the
   refill at the span's rate up to the next write, plus the depth, plus one
   capped latency job, plus one slot for each cycle between the next write and

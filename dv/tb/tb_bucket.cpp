@@ -107,7 +107,7 @@ void Bench::bucket_step() {
   ++next_bucket_change_;
 
   // A latency job released on a pass of tokens must still find one at its
-  // pass 0, or the allowance below no longer holds
+  // pass 0, or the span allowance no longer holds
   const int pass = *std::max_element(code_slots_.begin(), code_slots_.end());
   if (change.depth >= 0 && change.depth < pass) {
     char text[120];
@@ -236,17 +236,18 @@ void Bench::report_bucket() {
 
   // latency slots per span
   for (size_t i = 0; i < spans; ++i) {
-    const BucketSpan& span    = bucket_spans_[i];
-    const bool last           = i + 1 == spans;
+    const BucketSpan& span     = bucket_spans_[i];
+    const bool last            = i + 1 == spans;
     const BucketSnapshot& from = bucket_snapshots_[span.snapshot];
     const BucketSnapshot& to   = bucket_snapshots_[last ? spans : bucket_spans_[i + 1].snapshot];
     if (!from.valid || !to.valid) continue;
     const uint64_t next_write = last ? to.cycle : bucket_spans_[i + 1].written;
     const uint32_t slots      = to.charged - from.charged;
-    const double refill       = span.rate / 256.0 * static_cast<double>(next_write - from.cycle + 1) +
+    const double cycles       = static_cast<double>(next_write - from.cycle + 1);
+    const double refill       = span.rate / 256.0 * cycles +
                           2.0 * std::max(0, span.old_rate - span.rate) / 256.0;
-    const double carried   = static_cast<double>(to.cycle - next_write + 1);
-    const double allowance = refill + span.depth + debt + carried;
+    const double carried      = static_cast<double>(to.cycle - next_write + 1);
+    const double allowance    = refill + span.depth + debt + carried;
     std::printf("qld_sim: bucket span %zu, cycles %llu to %llu, rate %d/256, depth %d: %u latency "
                 "slots against an allowance of %.0f\n",
                 i, static_cast<unsigned long long>(from.cycle),
@@ -362,6 +363,44 @@ void Bench::report_bucket() {
     ++checked;
   }
 
+  // Between two reads in one span with no latency job in flight, the level
+  // gains exactly rate / 256 a cycle up to the depth. A read shows whole
+  // slots rounded down, so from a read of L the next read Δ cycles later
+  // shows L + floor(rate x Δ / 256) or one more, capped at the depth.
+  int pairs  = 0;
+  int rising = 0;
+  for (size_t k = 1; k < level_reads_.size(); ++k) {
+    const LevelRead& first  = level_reads_[k - 1];
+    const LevelRead& second = level_reads_[k];
+    if (first.latency || second.latency) continue;
+    size_t in = 0;
+    while (in + 1 < spans && bucket_spans_[in + 1].written <= first.decode) ++in;
+    const BucketSpan& span = bucket_spans_[in];
+    if (first.decode < std::max(span.written, span.rate_at) + 2) continue;
+    if (in + 1 < spans && bucket_spans_[in + 1].written <= second.decode) continue;
+    bool quiet = true;
+    for (const Job& job : jobs_) {
+      if (!job.latency || job.accept_cycle == 0 || job.accept_cycle > second.decode) continue;
+      quiet = quiet && job.done && job.done_cycle < first.decode;
+    }
+    if (!quiet) continue;
+    ++pairs;
+    const uint64_t gain = static_cast<uint64_t>(span.rate) * (second.decode - first.decode) / 256;
+    const int64_t low   = std::min<int64_t>(span.depth, first.level + static_cast<int64_t>(gain));
+    const int64_t high  = std::min<int64_t>(span.depth, low + 1);
+    rising += second.level < span.depth && gain > 0;
+    if (second.level < low || second.level > high) {
+      std::snprintf(text, sizeof text,
+                    "BUCKET_LEVEL reads %d at cycle %llu and %d at cycle %llu at rate %d/256 and "
+                    "depth %d with no latency job in flight, expected %lld to %lld",
+                    first.level, static_cast<unsigned long long>(first.decode), second.level,
+                    static_cast<unsigned long long>(second.decode), span.rate, span.depth,
+                    static_cast<long long>(low), static_cast<long long>(high));
+      fail(nullptr, text);
+      break;
+    }
+  }
+
   // the case arose
   int made = 0;
   int busy = 0;
@@ -372,9 +411,10 @@ void Bench::report_bucket() {
     depths += bucket_spans_[i].depth_written;
   }
   std::printf("qld_sim: bucket rewrites: %d of %zu made, %d while a latency job held a context, %d "
-              "fills checked, %zu level reads, %d raises from a rate of 0, %d checked\n",
-              made, options_.bucket_changes.size(), busy, fills_checked_, level_reads_.size(), raises,
-              checked);
+              "fills checked, %zu level reads, %d pairs of reads checked for the refill (%d rising "
+              "below the depth), %d raises from a rate of 0, %d checked\n",
+              made, options_.bucket_changes.size(), busy, fills_checked_, level_reads_.size(), pairs,
+              rising, raises, checked);
   if (made < static_cast<int>(options_.bucket_changes.size())) {
     fail(nullptr, "bucket change: a rewrite was never made");
   } else if (busy == 0) {
@@ -383,6 +423,8 @@ void Bench::report_bucket() {
     fail(nullptr, "bucket change: a depth write was not followed by a level read");
   } else if (checked == 0) {
     fail(nullptr, "bucket change: no rate of 0 was raised with a latency job to follow");
+  } else if (rising == 0) {
+    fail(nullptr, "bucket change: no two level reads fell in a refill below the depth");
   }
 }
 
