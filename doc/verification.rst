@@ -164,7 +164,7 @@ checks follow from section 8.2 of the interface specification:
   read after a depth write shows the bucket filled, less at most one slot for
   each cycle since the write.
 * Between two reads of one span with no latency job in flight, the level
-  rises by floor(R x D / 256) slots or one more over D cycles at rate R, and
+  rises by floor(R x N / 256) slots or one more over N cycles at rate R, and
   stops at the depth. A rate write counts from the second cycle after it.
 * The latency-class slots of a span stay within its allowance. This is the
   refill at the span's rate up to the next write, plus the depth, plus one
@@ -322,9 +322,10 @@ dv/builds.mk. Table 5 lists them.
    interleave-soft
    top-latency-bucket-   z64c3      BUCKET_RATE and BUCKET_DEPTH rewritten six times under
    change                           latency and bulk traffic (--bucket-change), the level
-                                    within the depth in force, latency slots of every span
-                                    within the bucket's allowance, priority regained after a
-                                    rate of 0 is raised, latency bound asserted
+                                    within the depth in force and refilling at the rate in
+                                    force, latency slots of every span within the bucket's
+                                    allowance, priority regained after a rate of 0 is raised,
+                                    latency bound asserted
    top-lanes             default    Weight-4 columns on rows 0, 4, 8 and 12 and five rows that
                                     pairwise share columns (any row from every lane)
    top-weights           default    Columns of weight 1, 5, 9 and 20, hold 4
