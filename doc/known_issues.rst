@@ -60,7 +60,13 @@ names the make target that measured it.
                                                           takes about 1.7 times the bucket rate in every window and still
                                                           meets the allowance. Over the whole run it took 29,664 slots
                                                           against 24,609 of refill and depth, which the harness reports but
-                                                          does not assert (seen in top-share-latency-stream)
+                                                          does not assert. Its latency jobs run without priority once the
+                                                          bucket is empty and are then served by deficit like bulk jobs
+                                                          (interface specification, section 8.2), so its 4,464 slots a
+                                                          window follow its fair share of 2/9 rather than the bucket (found
+                                                          by reasoning while writing top-latency-bucket-change, which runs
+                                                          every latency job with priority and checks the allowance over each
+                                                          span between bucket writes)
    8    A pass of one slot is followed by one idle cycle  seq_ready_next_o is formed from registers alone, so the pick
                                                           cannot start a pass in the cycle that follows a one-slot pass.
                                                           Only a code of one block column has such a pass
@@ -103,9 +109,9 @@ names the make target that measured it.
    18   The gate-level test covers decoding only, on the  make gls-top runs seven hard and soft jobs of one code in Icarus,
         synthesis netlist of the layout build             with no cell delays. Queue abort, input errors, reset under
                                                           traffic and the default build have no gate-level run, because
-                                                          Icarus runs about ten cycles a second on the 181,453 cells of the
-                                                          layout build. The routed unit netlists of make pnr are not
-                                                          simulated
+                                                          Icarus runs about ten cycles a second on the layout-build netlist
+                                                          of about 180,000 cells. The routed unit netlists of make pnr are
+                                                          not simulated
    19   Two unit layouts have not finished on the         qld_vnu and qld_seq passed on the present RTL (make pnr-vnu and
         present RTL, so make pnr has not run to the end   pnr-seq, doc/synthesis.rst, section 3.3). qld_cnu at build
                                                           layout_rows4 reached global route with +288.0 ps setup and +30.0
