@@ -551,10 +551,13 @@ so they vary by a factor of about two.
    qld_share         NUM_CTX = 3, NUM_QUEUES = 4          k-induction, 2      83 s      9 of 9      yes
    qld_share totals  NUM_CTX = 3, NUM_QUEUES = 4,         bounded, 7          37 s      (as above)  yes
                      weights 1 to 4, QUANTUM 8
-   qld_sched         NUM_CTX = 3, NUM_QUEUES = 4          bounded, 24         600 s     6 of 6      no
+   qld_sched         NUM_CTX = 3, NUM_QUEUES = 4          bounded, 24         1,870 s   6 of 6      no
    ================  ===================================  ==================  ========  ==========  =======
 
-The cover tasks take 8 s to 89 s and the broken copies 6 s to 192 s.
+The cover tasks take 8 s to 89 s and the broken copies 6 s to 192 s. The
+bounded qld_sched proof (make formal-qld_sched-prove) passed on commit
+2f2e486, which registers the bucket rate in qld_share, in 1,870 s at a load of
+about 14 on eight cores.
 
 5.3 Limits
 ----------
