@@ -64,7 +64,14 @@ elab-%:
 # Tests
 # -----------------------------------------------------------------------------
 # The harness builds are made in parallel first, then the tests run JOBS at a
-# time
+# time. The tests that took longest in earlier runs start first, so that no core
+# waits on one long test at the end.
+TEST_LONG   := unit-sched unit-vnu unit-perm unit-cnu top-random top-team unit-model unit-intake top-soft \
+               unit-llrmap top-z128-random top-share-team-flat top-share-team top-share-class-change \
+               top-share-binary-open
+TEST_ORDER   = $(filter $(UNIT_TESTS) $(TOP_TESTS),$(TEST_LONG)) \
+               $(filter-out $(TEST_LONG),$(UNIT_TESTS) $(TOP_TESTS))
+
 test:
 	$(MAKE) --no-print-directory -j$(JOBS) sim-all
-	TEST_JOBS=$(JOBS) bash dv/run_tests.sh $(UNIT_TESTS) $(TOP_TESTS)
+	TEST_JOBS=$(JOBS) bash dv/run_tests.sh $(TEST_ORDER)

@@ -12,10 +12,15 @@ TB_PUBLIC   := $(TB_DIR)/tb_public.vlt
 TB_DEPS     := $(TB_SRC) $(TB_HDR) $(TB_RTL) rtl/qld.f $(TB_PUBLIC) model/qld_model.h $(OBJ)/libqldmodel.a \
                $(FORMAL_SVA) dv/formal/qld_prop.svh
 
-TB_VFLAGS   := --cc --exe --build -j $(TB_JOBS) --threads 1 --top-module qld_top \
+# The optimization level goes only in OPT_*, because one in -CFLAGS comes last
+# on every compile line and would override them. The run-once code of the
+# __Slow files is compiled at -O0, which takes a fifth of the time of -O2.
+# Output groups are turned off, so that a mutant copy recompiles only the
+# files that its change touches and takes the rest from the compiler cache.
+TB_VFLAGS   := --cc --exe --build -j $(TB_JOBS) --output-groups 0 --threads 1 --top-module qld_top \
                --assert --x-assign unique --x-initial unique -Wno-fatal \
-               -CFLAGS "-O2 -std=c++17 -I$(CURDIR)/model -I$(CURDIR)/$(TB_DIR)" \
-               --MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2"
+               -CFLAGS "-std=c++17 -I$(CURDIR)/model -I$(CURDIR)/$(TB_DIR)" \
+               --MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O0 OPT_GLOBAL=-O2"
 ifeq ($(TB_TRACE),1)
 TB_VFLAGS   += --trace-fst
 endif

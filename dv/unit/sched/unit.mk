@@ -17,6 +17,11 @@ UNIT_TESTS += unit-sched
 # is linted with the top level
 SCHED_WAIVERS := -Wno-UNUSEDPARAM -Wno-SYMRSVDWORD
 
+# The bench's stimulus becomes one coroutine of about 16 MB of C++. It is
+# compiled at -O0, because it takes six minutes at -Os and under one at -O0,
+# while the run only grows from about 15 s to about 60 s.
+SCHED_OPT := --MAKEFLAGS OPT_FAST=-O0
+
 .PHONY: unit-sched
 
 $(SCHED_DIR)/Vtb_sched: $(SCHED_SRC) rtl/qld_assert.svh dv/formal/qld_prop.svh rtl/qld_lint.vlt dv/unit/sched/sched.vlt \
@@ -24,7 +29,7 @@ $(SCHED_DIR)/Vtb_sched: $(SCHED_SRC) rtl/qld_assert.svh dv/formal/qld_prop.svh r
 	@mkdir -p $(SCHED_DIR)
 	$(VERILATOR) $(COVER_VFLAGS) --binary --timing --timescale 1ns/1ps --assert -Wall $(SCHED_WAIVERS) \
 	  --x-assign unique --x-initial unique -Irtl -Idv/formal --top-module tb_sched --Mdir $(SCHED_DIR) \
-	  -o Vtb_sched -j $(JOBS) rtl/qld_lint.vlt dv/unit/sched/sched.vlt $(SCHED_SRC)
+	  -o Vtb_sched -j $(JOBS) $(SCHED_OPT) rtl/qld_lint.vlt dv/unit/sched/sched.vlt $(SCHED_SRC)
 
 # Admission tiers against their reference, qld_admit alone
 ADMIT_SRC := rtl/qld_pkg.sv rtl/qld_admit.sv dv/unit/sched/admit_bench.sv dv/unit/sched/tb_admit.sv
