@@ -729,35 +729,61 @@ options of Table 5. The other points have not been run on that commit.
 6.4 Run Time
 ------------
 
-``make coverage`` runs outside CI, because it needs about 7,000 CPU seconds,
-which is about an hour on two cores. Nearly all of it is spent compiling the
-instrumented C++. Table 14 gives the times measured on the shared 8-core
-machine. The first five rows are from the run on commit 7512ad6, made with at
-most three compiler or simulator jobs at once and a load average near 20. The
-run was not measured end to end in one go, because the builds were made in two
-batches before the last run of the tests.
+CI runs .ci/run on a fresh clone and cuts it off after 120 minutes, and the
+run must finish within an hour on a machine of two cores. Table 14 gives the
+phases of one such run, made on a fresh clone of commit 363fae3 with an empty
+HOME and CI=true and pinned to two cores of the shared 8-core machine
+(taskset -c 0,1), while the other six cores ran a synthesis, a layout and make
+coverage. The compiler cache started empty. The wall-clock times are those
+that .ci/run prints, and make test was split at the start of its tests in its
+log. The CPU seconds are the user and system time of each phase's processes,
+read from the process accounting of .ci/run at the end of each phase.
 
-.. table:: Table 14. Run time of make coverage
+.. table:: Table 14. Run time of .ci/run on two cores
 
-   ==================================================  ===========  ==========
-   Step                                                Wall (s)     CPU (s)
-   ==================================================  ===========  ==========
-   Default harness build, two compiler jobs            1,298        1,430
-   z64c3, layout and z128 harness builds, one job      2,132        2,048
-   each, one after another
-   z64 harness build, two compiler jobs                about 900    663
-   Seven unit testbench builds with their six unit     2,684        not taken
-   tests, one job each
-   Tests and report (make coverage JOBS=3, every       394          459
-   build up to date)
-   Layout harness build on commit 976d18b, one         1,252        625
-   compiler job, four jobs at once
-   ==================================================  ===========  ==========
+   ==============================================  ==============================  ========  ========
+   Phase                                           Make target                     Wall (s)  CPU (s)
+   ==============================================  ==============================  ========  ========
+   Lint of seven builds, elaboration of two        make -j2 lint elab              72        102
+   Model library and seven harness builds          make test JOBS=2, builds        1,047     2,067
+   Seven unit testbench builds and 79 tests        make test JOBS=2, tests         685       1,348
+   21 killed rows run, 7 proofs from the record    make -k -j2 mutants-ci JOBS=2   718       1,398
+   Ten proof and cover runs, five broken copies    make -k -j2 formal-ci           112       199
+   Whole run                                       bash .ci/run                    2,634     5,114
+   ==============================================  ==============================  ========  ========
 
-The measured CPU time on commit 7512ad6 is 4,600 seconds without the unit
-builds, and the unit builds add up to 2,684 seconds more. The run on commit
-976d18b (make coverage JOBS=4 TB_JOBS=1) builds six harness builds, the z64c4
-build being new, four at a time with one compiler job each, at a load average
-near 18. Its layout build took 625 CPU seconds, in line with the 2,048 seconds
-of the three smaller builds before. That run has not been timed end to end, so
-7,000 CPU seconds is still the figure, and the z64c4 build adds to it.
+The run passed. The 79 tests ended with 75 passed and the 4 known failures of
+dv/tests/known_failures.txt, every one of the 21 rows was killed, and the 15
+formal runs ended as expected. The split of make test is good to about 5 s.
+The harness builds kept both cores busy (2,067 CPU seconds in 1,047 s) and
+take the largest share of the run. On commit 2b7c710, before the proof record and
+the build settings below, .ci/run took 4,604 s the same way.
+
+Four settings keep the run short.
+
+- The __Slow files of the harness hold only code that runs once per run, such
+  as construction, reset values and the first settling, and are compiled at
+  -O0. The largest, at the default build, takes
+  28 s at -O0 and 132 s at -O2 on one core (make -f Vqld_top.mk in its build
+  folder). The optimization level is given only in OPT_FAST, OPT_SLOW and
+  OPT_GLOBAL, because one given in -CFLAGS comes last on every compile line
+  and overrides them.
+- The harness is built without output groups (--output-groups 0), so a mutant
+  copy compiles only the generated files that its fault changes. With two
+  groups, rows m32 and m36 each compiled the z64c3 group that holds most of
+  the design again, about 1,040 s each in make mutants-ci on the shared
+  machine. In the run of Table 14 they took 37 s each.
+- The stimulus of the qld_sched testbench becomes one coroutine of 16 MB of
+  C++, which takes 354 s at -Os and 44 s at -O0 on one core (make -f
+  Vtb_sched.mk), so that testbench is compiled at -O0. Its run took 70 s in
+  the run of Table 14, against 14 s at -Os in an earlier make test on the
+  shared machine, and passed the same 4,857,749 checks.
+- make test starts the tests that took longest in earlier runs first, so both
+  cores stay busy to its end.
+
+make coverage runs outside CI, because it needs about 7,000 CPU seconds, about
+an hour on two cores, nearly all of it compiling the instrumented C++. That
+figure adds the CPU time of its harness builds and tests on commit 7512ad6
+(4,600 s) to the wall-clock time of its unit testbench builds (2,684 s), both
+made before the settings above. make coverage shares those settings but has
+not been timed with them.
