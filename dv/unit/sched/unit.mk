@@ -19,7 +19,7 @@ SCHED_WAIVERS := -Wno-UNUSEDPARAM -Wno-SYMRSVDWORD
 
 # The bench's stimulus becomes one coroutine of about 16 MB of C++. It is
 # compiled at -O0, because it takes six minutes at -Os and under one at -O0,
-# while the run only grows from about 15 s to about 60 s.
+# while the run only grows from about 15 s to about 70 s.
 SCHED_OPT := --MAKEFLAGS OPT_FAST=-O0
 
 .PHONY: unit-sched
