@@ -290,11 +290,13 @@ not killed, or a proof that fails, fails CI, and every other row still runs.
 make test runs first, so every test that a row names has passed on the
 unchanged tree before its mutant is run. Two rows run at a time on up to four
 cores, and one row per two cores above that. Every copy builds with the job
-counts of make test (TB_JOBS of 2 and JOBS equal to the number of cores),
-because Verilator 5.052 groups its generated C++ files into as many files as
-there are build jobs. A copy built with one job compiles the whole design as
-one file and misses every object that make test left in the cache (section
-3.4). The longest start first: any proof that the record does not hold, then
+counts of make test (TB_JOBS of 2 and JOBS equal to the number of cores). The
+harness is generated with --output-groups 0, so each generated C++ file is
+compiled alone and a copy recompiles only the files that its fault changes.
+The unit testbenches are still grouped by Verilator 5.052 into as many files
+as there are build jobs, and a copy built with another job count misses every
+object that make test left in the cache (section 3.4). The longest start
+first: any proof that the record does not hold, then
 the rows of the unit testbenches, then the other rows.
 .ci/run installs ccache when it is missing and keeps the cache in obj/ccache,
 where make test fills it for the copies (section 3.1).
@@ -385,9 +387,12 @@ in one compiler process. .ci/run therefore keeps the job counts of make test
 for the copies.
 
 Summed with the earlier figures of make lint elab test (2,043 seconds) and
-make formal-ci (57 seconds), these give 3,611 seconds, which is over the hour
-by 11 seconds although the rows ran under load. The whole of .ci/run has not
-been timed again on idle cores, and known issue 25 stays open until it is.
+make formal-ci (57 seconds), these gave 3,611 seconds. Since then the harness
+is generated with --output-groups 0, and rows m32 and m36, whose faults sit in
+qld_share of the z64c3 harness, each took 37 seconds in place of about 1,040.
+In the run of .ci/run on two cores given in the verification plan (section
+6.4, Table 14), make -k -j2 mutants-ci took 718 seconds (1,398 CPU seconds),
+with all 21 rows killed and the seven proofs taken from the record.
 
 4. Results
 ==========
