@@ -11,6 +11,8 @@ from collections import Counter
 from pathlib import Path
 
 SLACKS = ["slack WC setup", "slack WC hold", "slack BC setup", "slack BC hold"]
+GROUPS = {"owed": "owed matrix", "pick": "pass pick", "debt": "bucket debt",
+          "bucket": "bucket level", "key": "admission key"}
 DRC = "detailedroute__route__drc_errors"
 ELAPSED = re.compile(r"Elapsed time: (?:(\d+):)?(\d+):([\d.]+)\[h:\]min:sec.*Peak memory: (\d+)KB")
 
@@ -66,7 +68,14 @@ def read_run(work, run, stage, rams=False):
     # Slack and counts of the timing step
     keys = SLACKS + ["violations setup", "violations hold"]
     keys += ["nets routed", "nets open"] if stage == "final" else []
+    keys += [f"path {name} {way}" for name in GROUPS for way in ["to", "from"]] if stage == "synth" else []
     for line in text["timing"].splitlines():
+        words = line.split()
+        if line.startswith("path ") and len(words) in (4, 6):
+            key = " ".join(words[:3])
+            if key in keys and (words[3] == "none" or len(words) == 6):
+                figures[key] = words[3:]
+                continue
         key, _, value = line.rpartition(" ")
         try:
             number = float(value) if key in SLACKS else int(value)
@@ -204,6 +213,14 @@ def show_run(work, run, stage, rams):
     rows += [["all", f"{check} violations", figures[f"violations {check}"]] for check in checks]
     show("Timing", rows)
     show_paths("Worst setup paths at WC", figures["setup"])
+    if stage == "synth":
+        rows = [["Registers", "Way", "Startpoint", "Endpoint", "Slack (ps)"]]
+        for name, title in GROUPS.items():
+            for way in ["to", "from"]:
+                found = figures[f"path {name} {way}"]
+                rows.append([title, way] + (found[1:] + [f"{float(found[0]):.1f}"]
+                                            if len(found) == 3 else ["none", "", ""]))
+        show("Worst setup paths to and from named registers", rows)
     if stage == "final":
         show_paths("Worst hold paths at BC", figures["hold"])
         show("Routing", [["Routed nets", figures["nets routed"]],

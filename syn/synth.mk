@@ -75,6 +75,28 @@ if {$$stage ne "synth"} {
   puts $$out "nets routed $$routed"
   puts $$out "nets open $$open_nets"
 }
+
+# Worst path into and out of the scheduler's named registers, leaving out the
+# asynchronous reset checks. A unit without them writes none.
+if {$$stage eq "synth"} {
+  foreach {name pattern} {owed *u_share.ctx_owed_o* pick *pass_cmd_o* debt *u_share.ev_debt_q*
+                          bucket *u_share.level_q* key *u_admit.adm_last_o*} {
+    set cells [get_cells -quiet $$pattern]
+    foreach dir {to from} {
+      set worst none
+      if {[llength $$cells]} {
+        foreach end [find_timing_paths -$$dir $$cells -path_delay max -group_path_count 8 -sort_by_slack] {
+          set pin [get_full_name [get_property $$end endpoint]]
+          if {![regexp {/(RESETN|SETN)$$} $$pin]} {
+            set worst "[get_property $$end slack] [get_full_name [get_property $$end startpoint]] $$pin"
+            break
+          }
+        }
+      }
+      puts $$out "path $$name $$dir $$worst"
+    }
+  }
+}
 close $$out
 
 report_checks -scenes WC -path_delay max -sort_by_slack -group_path_count 1000 \
