@@ -26,7 +26,9 @@ run_one() {
   local log="$log_dir/$target.log"
   local start
   start=$(date +%s)
-  if make --no-print-directory "$target" > "$log" 2>&1; then
+  # OBJ and COVER go on the command line because a parent make's command-line
+  # values reach this make through MAKEFLAGS and would beat the environment
+  if make --no-print-directory ${OBJ:+OBJ="$OBJ"} ${COVER:+COVER="$COVER"} "$target" > "$log" 2>&1; then
     echo "pass $(( $(date +%s) - start ))" > "$log.status"
   else
     echo "fail $(( $(date +%s) - start ))" > "$log.status"
