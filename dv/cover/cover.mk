@@ -41,6 +41,21 @@ TOP_BIN_z64-quantum-max  := $(TB_SIM_Z64)
 TOP_ARGS_z64-quantum-max := --code r889_z64.qct --rber 4e-3 --queues 2 --weights 1,1 --quantum 65535 \
                             --frames 16 --seed 223
 
+# A lone weight-1 queue with a debt limit of 0 has every charge forgiven, so
+# its first round lifts its deficit to 40,000 slots and both keys saturate high
+COV_NAMES    += z64-deficit-high
+TOP_BIN_z64-deficit-high  := $(TB_SIM_Z64)
+TOP_ARGS_z64-deficit-high := --code r889_z64.qct --rber 2e-2 --iter-cap 60 --queues 1 --quantum 40000 \
+                             --share-limit 65535,0 --frames 6 --seed 227
+
+# A lone weight-1 queue waits 65,535 issued slots for its first round, and a
+# debt limit of 65,535 lets its deficit fall past -32,768, so both keys
+# saturate low
+COV_NAMES    += z64-deficit-low
+TOP_BIN_z64-deficit-low   := $(TB_SIM_Z64)
+TOP_ARGS_z64-deficit-low  := --code r889_z64.qct --rber 2e-2 --iter-cap 60 --queues 1 --quantum 65535 \
+                             --share-limit 640,65535 --frames 5 --seed 229
+
 $(foreach name,$(COV_NAMES),$(eval $(call top_rule,$(name))))
 
 TOP_TESTS    += $(addprefix top-,$(COV_NAMES))
