@@ -34,8 +34,8 @@ TOP_BIN_z64-hold23   := $(TB_SIM_Z64)
 TOP_ARGS_z64-hold23  := --code t_hold2_z64.qct --code2 t_hold3_z64.qct --rber 3e-2 --iter-cap 12 \
                         --queues 4 --latency-queues 3 --full-out --bp 0.2 --frames 16 --seed 211
 
-# Weight-1 queues gain 65,535 slots a round, past the range of the pick and
-# admission keys, so both keys saturate
+# QUANTUM at its top value. A round needs 131,070 issued slots, more than the
+# run issues, so both deficits rest at the debt limit and the keys stay in range
 COV_NAMES    += z64-quantum-max
 TOP_BIN_z64-quantum-max  := $(TB_SIM_Z64)
 TOP_ARGS_z64-quantum-max := --code r889_z64.qct --rber 4e-3 --queues 2 --weights 1,1 --quantum 65535 \
