@@ -555,18 +555,19 @@ queue is proved without bound through p_queue_accounted.
 ---------------
 
 ``make coverage`` builds every harness build and unit testbench again under
-obj/cover with Verilator's --coverage-line and --coverage-user, runs the CI
-test list on them (every top-level test of dv/tb/tb.mk and dv/cover/cover.mk
-and every unit test of dv/unit/\*/unit.mk, without the model self-test) and
-merges the data files with verilator_coverage. Verilator 5.052 records two kinds
-of code point under --coverage-line: line points on every statement block and
-case item, and branch points on both arms of every if (an if without else
-included) and every conditional operator. The hierarchy is dropped from every
-point before the merge, so a unit counts once, with every instance in every
-build and unit testbench merged. verilator_coverage --write-info writes the
-line points and the branch points to two lcov files, and lcov gives the lines
-hit per source file and the branch arms taken. make coverage needs lcov (the
-Debian package, version 2) and stops with an error when it is missing.
+the cover folder of the build folder (obj/cover by default) with Verilator's
+--coverage-line and --coverage-user, runs the CI test list on them (every
+top-level test of dv/tb/tb.mk and dv/cover/cover.mk and every unit test of
+dv/unit/\*/unit.mk, without the model self-test) and merges the data files
+with verilator_coverage. Verilator 5.052 records two kinds of code point under
+--coverage-line: line points on every statement block and case item, and
+branch points on both arms of every if (an if without else included) and
+every conditional operator. The hierarchy is dropped from every point before
+the merge, so a unit counts once, with every instance in every build and unit
+testbench merged. verilator_coverage --write-info writes the line points and
+the branch points to two lcov files, and lcov gives the lines hit per source
+file and the branch arms taken. make coverage needs lcov (the Debian package,
+version 2) and stops with an error when it is missing.
 
 The property modules of dv/formal/ are bound into the harness builds and carry
 code points of their own. They are testbench code, so they are left out of the
@@ -592,59 +593,69 @@ never moves onto other code when a file changes.
 6.2 Units
 ---------
 
-The figures of Table 11 were measured by ``make coverage`` on commit 7512ad6,
-whose RTL is that of commit 040c81e, before qld_admit was split out of
-qld_sched. They have not yet been measured on the present RTL of commit
-976d18b, whose coverage run had built three of its six harness builds when this
-section was written. The units marked with an asterisk have changed since
-commit 040c81e, so their figures are not final, and qld_admit has no figure
-yet.
+The figures of Table 11 were measured by ``make coverage OBJ=build/cov
+JOBS=3`` on commit a6d266a, whose RTL is that of commit 0dcc748. The two tests
+of dv/cover/cover.mk that saturate the keys of qld_share (top-z64-deficit-high
+and top-z64-deficit-low, commit aa47d48) were run on the coverage builds of
+that run before its report was made, so the table holds all 80 tests of the
+present list. Every unit meets the target and no unit is listed as a miss.
 
 .. table:: Table 11. Line and branch coverage per unit
 
    ==================  ===============  ==============  ==========
    Unit                Lines            Branches        Excluded
    ==================  ===============  ==============  ==========
-   qld_intake \*       109/109, 100%    75/75, 100%     none
+   qld_intake          109/109, 100%    75/75, 100%     none
    qld_queues          47/47, 100%      45/45, 100%     none
-   qld_share \*        143/143, 100%    74/76, 97.4%    3 ranges
-   qld_sched \*        185/185, 100%    109/110, 99.1%  none
-   qld_sched_bank \*   96/96, 100%      50/50, 100%     none
+   qld_share_credit    80/80, 100%      34/34, 100%     1 range
+   qld_share           137/137, 100%    70/70, 100%     2 ranges
+   qld_sched           146/146, 100%    84/84, 100%     none
+   qld_sched_bank      98/98, 100%      52/52, 100%     none
    qld_sched_stall     10/10, 100%      6/6, 100%       1 line
-   qld_admit \*        not measured     not measured    none
+   qld_admit           89/89, 100%      56/57, 98.2%    none
    qld_llrmap          103/103, 100%    69/69, 100%     none
-   qld_seq \*          110/110, 100%    77/77, 100%     none
+   qld_seq             116/116, 100%    87/87, 100%     none
    qld_ctxmem          52/52, 100%      41/41, 100%     none
-   qld_ram_sp \*       4/4, 100%        4/4, 100%       none
+   qld_ram_sp          4/4, 100%        4/4, 100%       none
    qld_cnu             100/100, 100%    57/57, 100%     1 range
    qld_cnu_stage       63/63, 100%      27/27, 100%     none
    qld_perm            6/6, 100%        2/2, 100%       none
    qld_rotator         16/16, 100%      12/12, 100%     none
    qld_vnu             75/75, 100%      38/38, 100%     none
    qld_out             105/105, 100%    70/70, 100%     none
-   qld_top \*          10/10, 100%      2/2, 100%       none
+   qld_top             10/10, 100%      2/2, 100%       none
    ==================  ===============  ==============  ==========
 
-In the run on commit 7512ad6, three branch arms were not taken. The negative
-saturation of the pick key and of the admission key in qld_share needs a queue
-whose deficit lies more than 32,768 slots per unit of weight below zero, which
-no test reaches. In qld_sched, a bad descriptor popped by admission in the
-cycle of an abort of its own queue was not reached.
+One branch arm was not taken. In qld_admit, no test admits a head that
+carries a reason (a bad descriptor) in the cycle of an abort of its own queue,
+where the record takes ABORT in place of the reason of the head. The same arm
+was missed in qld_sched before qld_admit was split out of it.
 
-The exclusions are given in Table 12. The three ranges of qld_share.sv hold
-the same functions as before, which now stand further down the file.
+Since the deficits of qld_share_credit are held within the credit and debt
+limits, the pick and admission keys of qld_share saturate only when a limit
+is set above 32,767 slots. top-z64-quantum-max does not reach them,
+because a round waits until QUANTUM times the sum of the weights has issued,
+131,070 slots for its two queues, which is more than the run issues.
+top-z64-deficit-high (11 s) sets a debt limit of 0, so a lone queue keeps a
+deficit of 0 until its first round lifts it to 40,000 slots.
+top-z64-deficit-low (9 s) sets a debt limit of 65,535 and a quantum of 65,535,
+so a lone queue is charged more than 32,768 slots before its first round.
+Both times are those of the coverage build of the z64 harness on the shared
+machine, and both tests also run in ``make test``.
+
+The exclusions are given in Table 12.
 
 .. table:: Table 12. Excluded code points
 
    =======================  ==========  ======================================================
    File                     Lines       Reason
    =======================  ==========  ======================================================
-   qld_share.sv             86 to 93    Constant function, called only at elaboration to set
+   qld_share.sv             88 to 95    Constant function, called only at elaboration to set
                                         a localparam
-   qld_share.sv             115 to 120  Verilator 5.052 never counts an if arm that ends in a
+   qld_share.sv             117 to 122  Verilator 5.052 never counts an if arm that ends in a
                                         return from a function (checked on a small
                                         testbench). The else arms of both ifs are counted
-   qld_share.sv             580 to 600  Constant functions, called only at elaboration to size
+   qld_share_credit.sv      318 to 338  Constant functions, called only at elaboration to size
                                         the adder tree
    qld_sched_stall.sv       50          Saturation guard of the count of passes without gain.
                                         A job decides at most 255 passes after pass 0, so the
@@ -664,100 +675,93 @@ qld_sched and qld_cover_seq the ports of qld_seq. Verilator counts each with
 the merged data. qld_sched keeps the abort, context-table, pass and decision
 ports that qld_cover_sched watches after qld_admit was split out of it, and a
 held pass starts only after the decision of the pass before it, so the
-scheduler points keep their meaning. Table 13 gives every point and its result
-in the run on commit 7512ad6.
+scheduler points keep their meaning. Table 13 gives every point and its hit
+count in the run of section 6.2, in the order of the names in the first
+column.
 
 .. table:: Table 13. Functional cover points
 
-   ===========================  =========  ==================================================  ===========
-   Cover point                  Module     Hit when                                            Result
-   ===========================  =========  ==================================================  ===========
-   cp_corrected,                ports      A status beat carries the result                    all hit
+   ===========================  =========  ==================================================  ===============
+   Cover point                  Module     Hit when                                            Hits
+   ===========================  =========  ==================================================  ===============
+   cp_corrected,                ports      A status beat carries the result                    3,747, 231, 14
    cp_uncorrectable,
    cp_stalled
-   cp_aborted_desc,             ports      A status beat carries ABORTED with the reason       all hit
+   cp_aborted_desc,             ports      A status beat carries ABORTED with the reason       23, 22, 10, 516
    cp_aborted_input,
    cp_aborted_timeout,
    cp_aborted_abort
-   cp_sense_hard,               ports      A descriptor of the sense mode is accepted          all hit
-   cp_sense_soft1 to 3
-   cp_hold_0 to cp_hold_4       seq        The first slot of a pass of a code with hold H      all hit
-                                           issues
-   cp_column_1 to cp_column_5   seq        The last slot of a column that issued in one to     all hit
-                                           five slots
-   cp_chase_to_end              sched      A chased pass 0 reaches its decision                hit
-   cp_chase_abandoned           sched      A chased pass 0 is abandoned                        hit
-   cp_abort_queued              sched      An abort while its queue has a waiting head         hit
-   cp_abort_loading,            sched      An abort while a context of the queue is loading,   all hit
-   cp_abort_ready,                         ready, decoding in a pass, decoding between
+   cp_sense_hard,               ports      A descriptor of the sense mode is accepted          4,214, 149,
+   cp_sense_soft1 to 3                                                                         139, 197
+   cp_hold_0 to cp_hold_4       seq        The first slot of a pass of a code with hold H      36,391, 621,
+                                           issues                                              34, 55, 299
+   cp_column_1 to cp_column_5   seq        The last slot of a column that issued in one to     5,044,751,
+                                           five slots                                          22,545, 476,
+                                                                                               110, 435
+   cp_chase_to_end              sched      A chased pass 0 reaches its decision                235
+   cp_chase_abandoned           sched      A chased pass 0 is abandoned                        94
+   cp_abort_queued              sched      An abort while its queue has a waiting head         63
+   cp_abort_loading,            sched      An abort while a context of the queue is loading,   20, 2, 11, 4,
+   cp_abort_ready,                         ready, decoding in a pass, decoding between         25
    cp_abort_in_pass,                       passes or done
    cp_abort_between_passes,
    cp_abort_done
-   cp_err_unmapped              ports      PSLVERR, address not in the register map            hit
-   cp_err_missing_queue         ports      PSLVERR, queue register of a missing queue          hit
-   cp_err_table_outside         ports      PSLVERR, code-table slot above 295 or word above 4  hit
-   cp_err_misaligned            ports      PSLVERR, address bits 1:0 not zero                  hit
-   cp_err_strobe                ports      PSLVERR, write with pstrb_i not all ones            hit
-   cp_err_read_only             ports      PSLVERR, write of a read-only register              hit
-   cp_err_llr_sign              ports      PSLVERR, LLR entry of the wrong sign                hit
-   cp_err_weight_zero           ports      PSLVERR, QUEUE_CFG weight 0                         hit
-   cp_err_abort_queue           ports      PSLVERR, ABORT of a missing queue                   hit
-   cp_err_slots_value           ports      PSLVERR, CODE_SLOTS count or hold out of range      hit
-   cp_err_code_locked           ports      PSLVERR, code-slot write while enabled or in use    hit
-   cp_err_ctrl_in_use           ports      PSLVERR, CODE_CTRL write refused while in use       hit
-   cp_class_to_latency,         ports      A QUEUE_CFG write changes the class of a queue      both hit
+   cp_err_unmapped              ports      PSLVERR, address not in the register map            12
+   cp_err_missing_queue         ports      PSLVERR, queue register of a missing queue          2
+   cp_err_table_outside         ports      PSLVERR, code-table slot above 295 or word above 4  4
+   cp_err_misaligned            ports      PSLVERR, address bits 1:0 not zero                  3
+   cp_err_strobe                ports      PSLVERR, write with pstrb_i not all ones            48
+   cp_err_read_only             ports      PSLVERR, write of a read-only register              15
+   cp_err_llr_sign              ports      PSLVERR, LLR entry of the wrong sign                4
+   cp_err_weight_zero           ports      PSLVERR, QUEUE_CFG weight 0                         1
+   cp_err_abort_queue           ports      PSLVERR, ABORT of a missing queue                   2
+   cp_err_slots_value           ports      PSLVERR, CODE_SLOTS count or hold out of range      4
+   cp_err_code_locked           ports      PSLVERR, code-slot write while enabled or in use    27
+   cp_err_ctrl_in_use           ports      PSLVERR, CODE_CTRL write refused while in use       4
+   cp_class_to_latency,         ports      A QUEUE_CFG write changes the class of a queue      47, 5
    cp_class_to_bulk
-   cp_class_change_busy         ports      The same while the queue holds jobs                 not hit
-   cp_held_pass                 ports      A PERF_HELD read returns a nonzero count            hit at
-                                                                                               976d18b
-   cp_order_across_queues       ports      A status beat leaves while another queue owes a     hit
+   cp_class_change_busy         ports      The same while the queue holds jobs                 3
+   cp_held_pass                 ports      A PERF_HELD read returns a nonzero count            153
+   cp_order_across_queues       ports      A status beat leaves while another queue owes a     3,372
                                            record of a descriptor accepted earlier
-   cp_order_within_queue        sched      A done context waits while an earlier job of its    hit
+   cp_order_within_queue        sched      A done context waits while an earlier job of its    26,695
                                            queue is undecided
-   cp_queue_full                ports      A bit of desc_full_o is set                         hit
-   cp_full_queue_blocks         ports      A descriptor waits with desc_ready_o low            hit
-   ===========================  =========  ==================================================  ===========
+   cp_queue_full                ports      A bit of desc_full_o is set                         2,895,645
+   cp_full_queue_blocks         ports      A descriptor waits with desc_ready_o low            7,130
+   ===========================  =========  ==================================================  ===============
 
-Two points were not hit in that run. No harness option changes the class of
-a queue that holds jobs, because the harness programs each class once before
-traffic, so cp_class_change_busy stays listed in dv/cover/known_misses.txt and
-in the known issues. Held passes were not built then. On commit 976d18b the
-harness reads PERF_HELD at the end of every share window, and cp_held_pass was
-hit 9 times in top-share alone, run on the z64c3 coverage build with the
-options of Table 5. The other points have not been run on that commit.
+Every point was hit, and dv/cover/known_misses.txt lists none.
+cp_class_change_busy is hit by top-share-class-change, which changes the
+class of queues that hold jobs. A bulk pass is held only for a code of at
+least 9 x (14 + H) slots, which r889 and its smaller sizes reach with 144
+slots at hold 0, and a latency-class context with priority holds the
+pipeline whatever its code, so cp_held_pass is still hit.
 
 6.4 Run Time
 ------------
 
-``make coverage`` runs outside CI, because it needs about 7,000 CPU seconds,
-which is about an hour on two cores. Nearly all of it is spent compiling the
-instrumented C++. Table 14 gives the times measured on the shared 8-core
-machine. The first five rows are from the run on commit 7512ad6, made with at
-most three compiler or simulator jobs at once and a load average near 20. The
-run was not measured end to end in one go, because the builds were made in two
-batches before the last run of the tests.
+``make coverage`` runs outside CI, because it needs about 10,000 CPU seconds,
+nearly all of it compiling the instrumented C++. Table 14 gives the run of
+section 6.2, made with ``taskset -c 2-4 make coverage OBJ=build/cov JOBS=3``
+on three cores of the shared 8-core machine at a load average of 12 to 19,
+with OBJCACHE=ccache, so some objects may have come from the compiler cache of
+earlier builds. The CPU time is that of the whole run, measured with
+/usr/bin/time, and the split of the wall time between the two steps is taken
+from the times of the files written.
 
 .. table:: Table 14. Run time of make coverage
 
    ==================================================  ===========  ==========
    Step                                                Wall (s)     CPU (s)
    ==================================================  ===========  ==========
-   Default harness build, two compiler jobs            1,298        1,430
-   z64c3, layout and z128 harness builds, one job      2,132        2,048
-   each, one after another
-   z64 harness build, two compiler jobs                about 900    663
-   Seven unit testbench builds with their six unit     2,684        not taken
-   tests, one job each
-   Tests and report (make coverage JOBS=3, every       394          459
-   build up to date)
-   Layout harness build on commit 976d18b, one         1,252        625
-   compiler job, four jobs at once
+   Seven harness builds, three at a time with two      about 3,660  not split
+   compiler jobs each
+   Eight unit testbench builds, the six unit tests     about 1,660  not split
+   and 72 top-level tests, three at a time, and the
+   report
+   Whole run (make coverage)                           5,319        10,023
    ==================================================  ===========  ==========
 
-The measured CPU time on commit 7512ad6 is 4,600 seconds without the unit
-builds, and the unit builds add up to 2,684 seconds more. The run on commit
-976d18b (make coverage JOBS=4 TB_JOBS=1) builds six harness builds, the z64c4
-build being new, four at a time with one compiler job each, at a load average
-near 18. Its layout build took 625 CPU seconds, in line with the 2,048 seconds
-of the three smaller builds before. That run has not been timed end to end, so
-7,000 CPU seconds is still the figure, and the z64c4 build adds to it.
+The qld_sched unit testbench alone took 1,632 s to build and run, and it
+set the length of the test step. The two tests added afterwards took 11 s and
+9 s and are not in the figures of Table 14.
