@@ -636,12 +636,12 @@ limits, the pick and admission keys of qld_share saturate only when a limit
 is set above 32,767 slots. top-z64-quantum-max does not reach them,
 because a round waits until QUANTUM times the sum of the weights has issued,
 131,070 slots for its two queues, which is more than the run issues.
-top-z64-deficit-high (11 s) sets a debt limit of 0, so a lone queue keeps a
+top-z64-deficit-high sets a debt limit of 0, so a lone queue keeps a
 deficit of 0 until its first round lifts it to 40,000 slots.
-top-z64-deficit-low (9 s) sets a debt limit of 65,535 and a quantum of 65,535,
+top-z64-deficit-low sets a debt limit of 65,535 and a quantum of 65,535,
 so a lone queue is charged more than 32,768 slots before its first round.
-Both times are those of the coverage build of the z64 harness on the shared
-machine, and both tests also run in ``make test``.
+Both tests also run in ``make test``, where they took 4 s and 2 s on the z64
+harness build, against 11 s and 9 s on its coverage build.
 
 The exclusions are given in Table 12.
 
