@@ -59,6 +59,8 @@ module admit_bench
   logic       [     TBL_W-1:0]                 admit_tbl;
   logic                                        sreq_valid;
   sense_req_t                                  sreq;
+  logic                                        abort_valid;
+  logic       [   QUEUE_W-1:0]                 abort_queue;
 
   // Each directed case starts from a reset of its own
   logic                                        case_reset;
@@ -76,8 +78,8 @@ module admit_bench
       .head_pop_o      (head_pop),
       .queue_cfg_i     (queue_cfg),
       .code_cfg_i      (code_cfg),
-      .abort_valid_i   (1'b0),
-      .abort_queue_i   ('0),
+      .abort_valid_i   (abort_valid),
+      .abort_queue_i   (abort_queue),
       .reserve_i       (reserve_in),
       .reserve_effect_o(reserve_effect),
       .ctx_info_i      (ctx_info),
@@ -121,6 +123,14 @@ module admit_bench
   int seen_tier[4];
   int seen_unowed;
 
+  // Record-only admissions by cause (head DESC, head marked ABORT, abort at
+  // the pick, abort at the admission), and the cases where the displaced
+  // flags must stay as they were
+  int seen_record[4];
+  int seen_loads;
+  int seen_record_passing;
+  int seen_record_displaced;
+
   function automatic void check(bit ok, string what);
     if (ok) begin
       passed++;
@@ -151,8 +161,28 @@ module admit_bench
   int         seen_ctx;
   int         pend_queue;
   int         pend_ctx;
+  bit         pend_record;
   int         free_request;
   int         expect_queue;
+
+  // Reasons of the waiting descriptors from the head, and the generation of
+  // every context. DESC heads name code slot 1, which stays disabled.
+  reason_e    reason       [NUM_QUEUES] [QUEUE_DEPTH];
+  int         generation   [   NUM_CTX];
+
+  // Queue aborts: the one planned, the one driven now and the one of the last
+  // cycle, with the head reasons of the last cycle (the pick of an admission)
+  int         cycle;
+  int         abort_at;
+  int         abort_target;
+  int         abort_now;
+  int         abort_last;
+  int         abort_offset;
+  bit         abort_random;
+  reason_e    reason_last  [NUM_QUEUES];
+  bit         sreq_due;
+  desc_t      sreq_desc;
+  tag_t       sreq_tag;
 
   bit         holds        [NUM_QUEUES];
   bit         backlogged   [NUM_QUEUES];
@@ -241,15 +271,18 @@ module admit_bench
   // queues do. The flags follow the inputs of this cycle and change at its end.
   task automatic drive();
     update_queues();
-    reserve_in = reserve;
+    reserve_in  = reserve;
+    abort_valid = abort_now >= 0;
+    abort_queue = QUEUE_W'(abort_now < 0 ? 0 : abort_now);
     for (int q = 0; q < NUM_QUEUES; q++) begin
       head_valid[q]        = heads[q] != 0;
+      head_reason[q]       = heads[q] != 0 ? reason[q][0] : REASON_NONE;
       head_desc[q]         = '0;
       head_desc[q].queue   = QUEUE_W'(q);
       head_desc[q].job     = JOB_W'(q);
       head_desc[q].llr_tbl = TBL_W'(q);
+      head_desc[q].code    = head_reason[q] == REASON_DESC;
       head_seq[q]          = '0;
-      head_reason[q]       = REASON_NONE;
       queue_cfg[q].enable  = 1'b1;
       queue_cfg[q].latency = latency[q];
       queue_cfg[q].weight  = 8'(weight[q]);
@@ -268,29 +301,61 @@ module admit_bench
       // effect as the design keeps it
       ctx_info[c].latency = c == RESERVED || (owner[c] >= 0 && latency[owner[c]]);
       ctx_info[c].tag.ctx = CTX_W'(c);
+      ctx_info[c].tag.gen = GEN_W'(generation[c]);
     end
   endtask
 
-  task automatic step();
-    int popped;
-    bit bulk_admission;
-    bit passed_over;
+  // Heads taken and added keep the reasons of the others. A new descriptor
+  // fails its check now and then.
+  task automatic set_heads(int q, int count);
+    for (int i = heads[q]; i < count; i++) begin
+      reason[q][i] = below(8) == 0 ? REASON_DESC : REASON_NONE;
+    end
+    heads[q] = count;
+  endtask
 
-    // Admission of the last cycle takes effect
+  task automatic pop_head(int q);
+    for (int i = 0; i < QUEUE_DEPTH - 1; i++) reason[q][i] = reason[q][i+1];
+    if (heads[q] > 0) heads[q]--;
+  endtask
+
+  task automatic step();
+    int      popped;
+    bit      bulk_admission;
+    bit      passed_over;
+    bit      record;
+    bit      abort_hit;
+    reason_e cause;
+    tag_t    tag;
+
+    // Admission of the last cycle takes effect. A record-only admission
+    // leaves its context DONE with the generation it had.
     if (pend_queue >= 0) begin
-      state[pend_ctx] = CTX_LOADING;
+      state[pend_ctx] = pend_record ? CTX_DONE : CTX_LOADING;
       owner[pend_ctx] = pend_queue;
-      if (heads[pend_queue] > 0) heads[pend_queue]--;
+      if (!pend_record) generation[pend_ctx]++;
+      pop_head(pend_queue);
       pend_queue = -1;
     end
 
     // A context freed by the test, with the admission the reference expects
+    // and now and then a queue abort a few cycles later
     if (free_request >= 0) begin
       state[free_request] = CTX_FREE;
       update_queues();
       expect_queue = expected_queue();
       seen_queue   = -1;
       free_request = -1;
+      if (abort_random && below(5) == 0) begin
+        abort_offset = below(7);
+        abort_target = (expect_queue >= 0 && below(4) != 0) ? expect_queue : below(NUM_QUEUES);
+      end
+      if (abort_offset >= 0) abort_at = cycle + abort_offset;
+      abort_offset = -1;
+    end
+    if (abort_at == cycle) begin
+      abort_now = abort_target;
+      abort_at  = -1;
     end
     drive();
     #1ps;
@@ -298,24 +363,87 @@ module admit_bench
     popped = -1;
     for (int q = 0; q < NUM_QUEUES; q++) if (head_pop[q]) popped = q;
     check($countones(head_pop) <= 1, "more than one head popped");
-    check((popped >= 0) == admit_valid, "admission without a head pop, or the reverse");
+    check((popped >= 0) == admission.valid, "admission without a head pop, or the reverse");
+
+    // The sense request of a load follows its admission by one cycle
+    check(sreq_valid == sreq_due, "sense request without a load, or a load without one");
+    if (sreq_valid && sreq_due) begin
+      check(sreq.job == sreq_desc.job && sreq.queue == sreq_desc.queue, $sformatf(
+            "sense request for job %0d, expected %0d", sreq.job, sreq_desc.job));
+      check(sreq.tag == sreq_tag, $sformatf(
+            "sense request generation %0d, expected %0d", sreq.tag.gen, sreq_tag.gen));
+    end
+    sreq_due = 1'b0;
+
+    // A head with a reason at its pick, or an abort of its queue at the pick
+    // or the admission, is admitted as a record only, and an abort wins
+    record   = 1'b0;
     if (popped >= 0) begin
+      abort_hit = abort_now == popped || abort_last == popped;
+      record    = abort_hit || reason_last[popped] != REASON_NONE;
+      cause     = abort_hit ? REASON_ABORT : reason_last[popped];
+      tag.ctx   = CTX_W'(admit_ctx);
+      tag.gen   = GEN_W'(generation[admit_ctx] + (record ? 0 : 1));
+      if (abort_now == popped) seen_record[3]++;
+      else if (abort_last == popped) seen_record[2]++;
+      else if (reason_last[popped] == REASON_ABORT) seen_record[1]++;
+      else if (reason_last[popped] == REASON_DESC) seen_record[0]++;
+
       check(state[admit_ctx] == CTX_FREE, $sformatf("admission into busy context %0d", admit_ctx));
-      seen_queue = popped;
-      seen_ctx   = int'(admit_ctx);
-      pend_queue = popped;
-      pend_ctx   = int'(admit_ctx);
+      check(admit_valid == !record, $sformatf(
+            "queue %0d: admit_valid_o %0d, record expected %0d", popped, admit_valid, record));
+      check(admission.record == record, $sformatf(
+            "queue %0d: record-only %0d, expected %0d", popped, admission.record, record));
+      check(!record || admission.reason == cause, $sformatf(
+            "queue %0d: reason %0d, expected %0d", popped, admission.reason, cause));
+      check(admission.ctx == admit_ctx && admission.tag.ctx == admit_ctx, $sformatf(
+            "queue %0d: context of the admission differs from admit_ctx_o", popped));
+      check(admission.tag.gen == tag.gen, $sformatf(
+            "queue %0d: generation %0d, expected %0d", popped, admission.tag.gen, tag.gen));
+      check(admission.desc.job == JOB_W'(popped), $sformatf(
+            "queue %0d: job %0d in the admission", popped, admission.desc.job));
+      check(admission.latency == latency[popped], $sformatf(
+            "queue %0d: class %0d in the admission", popped, admission.latency));
+      seen_loads += !record;
+      seen_queue  = popped;
+      seen_ctx    = int'(admit_ctx);
+      pend_queue  = popped;
+      pend_ctx    = int'(admit_ctx);
+      pend_record = record;
+      sreq_due    = !record;
+      sreq_desc   = admission.desc;
+      sreq_tag    = tag;
+    end else begin
+      check(!admit_valid, "admit_valid_o without a head pop");
     end
 
-    // Flags change at the end of the cycle. A bulk admission marks every
-    // other bulk queue that waits with no context and is owed credit.
-    bulk_admission = popped >= 0 && !latency[popped];
+    // Flags change at the end of the cycle. A bulk admission that loads a job
+    // marks every other bulk queue that waits with no context and is owed
+    // credit. A record-only admission marks none and leaves its own flag.
+    bulk_admission = popped >= 0 && !latency[popped] && !record;
     for (int q = 0; q < NUM_QUEUES; q++) begin
       passed_over = bulk_admission && popped != q && !latency[q] && heads[q] != 0 && !holds[q];
       if (passed_over && !owed[q]) seen_unowed++;
-      ref_displaced[q] = (ref_displaced[q] && backlogged[q] && popped != q)
+      if (record && !latency[popped] && popped != q && !latency[q] && heads[q] != 0 && !holds[q]
+          && owed[q] && !ref_displaced[q]) begin
+        seen_record_passing++;
+      end
+      if (record && popped == q && ref_displaced[q] && backlogged[q] && (heads[q] > 1 || holds[q])) begin
+        seen_record_displaced++;
+      end
+      ref_displaced[q] = (ref_displaced[q] && backlogged[q] && !(popped == q && !record))
           || (passed_over && owed[q]);
     end
+
+    // An abort marks every descriptor still waiting in its queue, and the
+    // heads show the mark from the next cycle
+    if (abort_now >= 0) begin
+      for (int i = 0; i < heads[abort_now]; i++) reason[abort_now][i] = REASON_ABORT;
+    end
+    for (int q = 0; q < NUM_QUEUES; q++) reason_last[q] = head_reason[q];
+    abort_last = abort_now;
+    abort_now  = -1;
+    cycle++;
   endtask
 
   always @(negedge clk_i) begin
@@ -363,8 +491,9 @@ module admit_bench
   // ---------------------------------------------------------------------------
   task automatic clear_all();
     for (int c = 0; c < NUM_CTX; c++) begin
-      state[c] = CTX_DECODING;
-      owner[c] = -1;
+      state[c]      = CTX_DECODING;
+      owner[c]      = -1;
+      generation[c] = 0;
     end
     for (int q = 0; q < NUM_QUEUES; q++) begin
       heads[q]   = 0;
@@ -373,9 +502,21 @@ module admit_bench
       owed[q]    = 1'b0;
       limit[q]   = 1'b0;
       key[q]     = 0;
+      for (int i = 0; i < QUEUE_DEPTH; i++) reason[q][i] = REASON_NONE;
     end
     pend_queue   = -1;
     free_request = -1;
+    clear_pipeline();
+  endtask
+
+  // Nothing of an admission or an abort survives a reset of the design
+  task automatic clear_pipeline();
+    sreq_due     = 1'b0;
+    abort_at     = -1;
+    abort_offset = -1;
+    abort_now    = -1;
+    abort_last   = -1;
+    for (int q = 0; q < NUM_QUEUES; q++) reason_last[q] = REASON_NONE;
   endtask
 
   // Reset of the design and the flags of the reference
@@ -384,6 +525,7 @@ module admit_bench
     wait_cycles(2);
     pend_queue   = -1;
     free_request = -1;
+    clear_pipeline();
     for (int q = 0; q < NUM_QUEUES; q++) ref_displaced[q] = 1'b0;
     wait_cycles(1);
     case_reset = 1'b0;
@@ -438,6 +580,7 @@ module admit_bench
       free_and_check(0, 0, "displaced queue 0 ahead of the key tier");
       job_end(0);
       free_and_check(0, 2, "queue 2 by key once nobody is displaced");
+      directed_records();
       return;
     end
 
@@ -533,6 +676,89 @@ module admit_bench
     reserve = 1'b1;
     free_and_check(3, 6, "latency head takes the reserved context");
     latency[6] = 1'b0;
+    directed_records();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Directed record-only admissions
+  // ---------------------------------------------------------------------------
+  // A record-only admission neither marks the queues it passes over nor
+  // clears its own flag. At least four queues of weight 1 stay backlogged, so
+  // none is eligible. Queue 7 has a bad head and goes first by key, and queues
+  // 0 and 1, owed credit, wait with no context. Context 0 is the only shared
+  // one at NUM_CTX = 2, so the test frees it each time.
+  task automatic directed_records();
+    int first;
+    int second;
+    int third;
+    int loads;
+    int records;
+    first  = 1;
+    second = 0;
+    third  = 2;
+    if (NUM_CTX == 2) begin
+      first = 0;
+      third = 0;
+      setup('{0, -1}, '{1, 1, 1, 1, 1, 1, 1, 1}, '{0, 1, 2, 3, 4, 5, 6, 7},
+            '{1, 1, 0, 0, 0, 0, 1, 1});
+    end else begin
+      setup('{0, 1, 2, -1}, '{1, 1, 1, 1, 1, 1, 1, 1}, '{0, 1, 2, 3, 4, 5, 6, 7},
+            '{1, 1, 1, 0, 0, 0, 1, 1});
+      job_end(1);
+    end
+    set_owed('{1, 1, 1, 0, 0, 0, 0, 0});
+    reason[7][0] = REASON_DESC;
+    job_end(0);
+    free_and_check(first, 7, "record-only admission of queue 7 by key");
+    check(!ref_displaced[0] && !ref_displaced[1],
+          "queues 0 or 1 displaced in the reference by a record-only admission");
+    free_and_check(second, 6, "queue 6 by key, with nobody displaced by the record");
+    check(ref_displaced[0] && ref_displaced[1], "queues 0 and 1 not displaced in the reference");
+
+    // Queue 1 is displaced and its head is bad. It keeps the flag for the
+    // good descriptor behind it, which goes ahead of displaced queue 0.
+    reason[1][0] = REASON_DESC;
+    reason[1][1] = REASON_NONE;
+    heads[1]     = 2;
+    free_and_check(first, 1, "displaced queue 1 with a record-only head");
+    check(ref_displaced[0] && ref_displaced[1],
+          "queues 0 and 1 not displaced in the reference after the record");
+    job_end(third);
+    free_and_check(third, 1, "queue 1 still displaced after its record-only admission");
+
+    // A queue abort a few cycles after the free. An abort at or before the
+    // pick or at the admission makes the admission of queue 7 record-only,
+    // and then queue 0 is not displaced and queue 6 takes the next context.
+    // A later abort leaves a load, which displaces queue 0. Queue 5 keeps
+    // four bulk queues backlogged, so queue 0 is never entitled.
+    loads   = 0;
+    records = 0;
+    for (int offset = 0; offset < 7; offset++) begin
+      if (NUM_CTX == 2) begin
+        setup('{0, -1}, '{1, 1, 1, 1, 1, 1, 1, 1}, '{0, 1, 2, 3, 4, 5, 6, 7},
+              '{1, 0, 0, 0, 0, 1, 1, 1});
+      end else begin
+        setup('{0, 1, 2, -1}, '{1, 1, 1, 1, 1, 1, 1, 1}, '{0, 1, 2, 3, 4, 5, 6, 7},
+              '{1, 0, 0, 0, 0, 1, 1, 1});
+      end
+      set_owed('{1, 0, 0, 0, 0, 0, 0, 0});
+      job_end(0);
+      abort_target = 7;
+      abort_offset = offset;
+      free_and_check(0, 7, $sformatf("queue 7 aborted %0d cycles after the free", offset));
+      if (ref_displaced[0]) loads++;
+      else records++;
+      if (NUM_CTX == 2) begin
+        free_and_check(0, ref_displaced[0] ? 0 : 6, "after the aborted admission of queue 7");
+      end else begin
+        job_end(1);
+        free_and_check(1, ref_displaced[0] ? 0 : 6, "after the aborted admission of queue 7");
+      end
+    end
+    check(loads > 0 && records > 0, $sformatf(
+          "aborts after the free gave %0d loads and %0d records", loads, records));
+    check(seen_record[1] > 0 && seen_record[2] > 0 && seen_record[3] > 0,
+          "no abort before the pick, at the pick or at the admission");
   endtask
 
   // ---------------------------------------------------------------------------
@@ -548,14 +774,15 @@ module admit_bench
       weight[y]  = 1 + below(below(2) == 0 ? 8 : 255);
       latency[y] = y == NUM_QUEUES - 1 || below(8) == 0;
       key[y]     = below(1000) * NUM_QUEUES + y;
-      heads[y]   = below(3);
       owed[y]    = below(2);
+      set_heads(y, below(3));
     end
     for (int k = 0; k < NUM_CTX; k++) begin
       owner[k] = below(NUM_QUEUES);
       state[k] = CTX_DECODING;
     end
     reserve = below(2);
+    abort_random = 1'b1;
     wait_cycles(SETTLE);
 
     for (int t = 0; t < TRIALS; t++) begin
@@ -571,20 +798,27 @@ module admit_bench
         end
       end
       for (int y = 0; y < NUM_QUEUES; y++) begin
-        if (heads[y] == 0 && below(4) == 0) heads[y] = 1 + below(3);
+        if (heads[y] == 0 && below(4) == 0) set_heads(y, 1 + below(3));
       end
       for (int n = below(4); n >= 0; n--) begin
         q = below(NUM_QUEUES);
         case (below(
-            8
+            9
         ))
-          0: heads[q] = below(4);
+          0: set_heads(q, below(4));
           1: limit[q] = below(3) == 0;
           2: key[q] = below(1000) * NUM_QUEUES + q;
           3: weight[q] = 1 + below(below(2) == 0 ? 8 : 255);
           4: if (below(8) == 0) reserve = !reserve;
           5: owed[q] = below(2);
           6: if (below(8) == 0) latency[q] = !latency[q];
+          7: begin
+            if (below(4) == 0) begin
+              abort_target = q;
+              abort_at     = cycle;
+              wait_cycles(2);
+            end
+          end
           default: begin
             c = below(NUM_CTX);
             if (holding(c)) job_end(c);
@@ -605,10 +839,16 @@ module admit_bench
     failed = 0;
     reserve = 1'b1;
     for (int k = 0; k < 4; k++) seen_tier[k] = 0;
-    seen_unowed = 0;
+    for (int k = 0; k < 4; k++) seen_record[k] = 0;
+    seen_unowed           = 0;
+    seen_loads            = 0;
+    seen_record_passing   = 0;
+    seen_record_displaced = 0;
+    cycle                 = 0;
+    abort_random          = 1'b0;
     for (int q = 0; q < NUM_QUEUES; q++) ref_displaced[q] = 1'b0;
     code_cfg = '0;
-    for (int k = 0; k < CODE_SLOTS; k++) code_cfg[k].enable = 1'b1;
+    code_cfg[0].enable = 1'b1;
     clear_all();
     drive();
     wait (rst_ni);
@@ -617,11 +857,22 @@ module admit_bench
     check(seen_tier[1] > 0 && seen_tier[2] > 0 && seen_tier[3] > 0, $sformatf(
           "tiers admitted %0d %0d %0d", seen_tier[1], seen_tier[2], seen_tier[3]));
     check(seen_unowed > 0, "no waiting queue passed over without credit owed");
+    check(seen_record[0] > 0 && seen_record[1] > 0 && seen_record[2] > 0 && seen_record[3] > 0,
+          "a cause of record-only admissions was never reached");
+    check(seen_record_passing > 0 && seen_record_displaced > 0,
+          "no record-only admission past an owed queue or of a displaced queue");
     $display(
         "admit[%0d ctx %0d queues]: admissions: %0d latency, %0d entitled, %0d displaced, %0d %s",
         NUM_CTX, NUM_QUEUES, seen_tier[0], seen_tier[1], seen_tier[2], seen_tier[3], "by key");
     $display("admit[%0d ctx %0d queues]: waiting queues passed over without credit owed: %0d",
              NUM_CTX, NUM_QUEUES, seen_unowed);
+    $display("admit[%0d ctx %0d queues]: %0d loads, record-only admissions: %0d bad heads, %s",
+             NUM_CTX, NUM_QUEUES, seen_loads, seen_record[0],
+             $sformatf("%0d marked, %0d aborted at the pick, %0d at the admission", seen_record[1],
+                       seen_record[2], seen_record[3]));
+    $display("admit[%0d ctx %0d queues]: record-only admissions past an owed queue: %0d, %s",
+             NUM_CTX, NUM_QUEUES, seen_record_passing, $sformatf("of a displaced queue: %0d",
+                                                                 seen_record_displaced));
     $display("admit[%0d ctx %0d queues]: %0d passed, %0d failed", NUM_CTX, NUM_QUEUES, passed,
              failed);
     passed_o = passed;
