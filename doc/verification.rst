@@ -308,8 +308,10 @@ dv/builds.mk. Table 5 lists them.
                                     three and four slots (test list of dv/cover/cover.mk)
    top-z64-quantum-max   z64        QUANTUM 65,535 with weight-1 queues, so the pick and
                                     admission keys saturate (test list of dv/cover/cover.mk)
-   unit-sched            several    Admission, deficits, bucket, bank S, chasing, stall stops,
-                                    failed loads, bad heads, queue aborts
+   unit-sched            several    Admission, deficits, bucket through rate and depth changes,
+                                    bank S, chasing, stall stops, failed loads, bad heads,
+                                    queue aborts, and record-only admissions against the
+                                    displaced flags in the qld_admit bench
    ====================  =========  ==========================================================
 
 Each contract case fails when what it asks for did not happen: a sense fault

@@ -16,6 +16,9 @@ module sched_bench
     parameter int              GRACE        = 400,
     parameter int              RATE         = 0,
     parameter int              DEPTH        = 0,
+    parameter int              SECOND_RATE  = 0,
+    parameter int              RATE_PERIOD  = 0,
+    parameter int              SECOND_DEPTH = -1,
     parameter int              CHUNKS       = 6,
     parameter int              PAUSE_PCT    = 2,
     parameter int              ARRIVE_PPM   = 20000,
@@ -378,7 +381,10 @@ module sched_bench
   bit         ref_ev_occ2;
   longint     ref_count            [ PERF_REGS];
   longint     ref_level;
-  bit         ref_depth_seen;
+  longint     ref_level_other;
+  bit         ref_level_either;
+  longint     ref_rate_q;
+  longint     ref_depth_q;
   bit         ref_occupied         [   NUM_CTX];
   int         ref_deficit_hist     [   HISTORY] [NUM_QUEUES];
   int         ref_tokens_hist      [   HISTORY];
@@ -402,6 +408,9 @@ module sched_bench
   int         seen_latency_pick;
   int         seen_from_s;
   int         seen_hold;
+  int         seen_rate_change;
+  int         seen_depth_change;
+  int         seen_keep_either;
   int         seen_stall;
   int         seen_soft;
   int         seen_bad;
@@ -840,7 +849,13 @@ module sched_bench
     ref_ev_occ1        = 1'b0;
     ref_ev_occ2        = 1'b0;
     ref_level          = 0;
-    ref_depth_seen     = (DEPTH == 0);
+    ref_level_other    = 0;
+    ref_level_either   = 1'b0;
+    ref_rate_q         = 0;
+    ref_depth_q        = 0;
+    seen_rate_change   = 0;
+    seen_depth_change  = 0;
+    seen_keep_either   = 0;
     snap_taken         = 1'b0;
     seen_chase         = 0;
     seen_abandon       = 0;
@@ -984,6 +999,7 @@ module sched_bench
     track_tiers(h);
     observe_sreq();
     drive_counters();
+    drive_bucket();
     drive_loads();
     check_held(h);
     drive_sequencer(h);
@@ -1529,6 +1545,7 @@ module sched_bench
     int token_at;
     int deficit_at;
     bit held;
+    bit keep;
     longint mine;
     job = job_of_tag(pass_cmd.tag);
     check(job >= 0, "pass start for a tag with no job");
@@ -1575,14 +1592,22 @@ module sched_bench
       expect_self_at = -1;
       seen_hold++;
     end
-    if (p == 0 && jobs[job].keep_from < 0 && ctx_priority(
-            c, token_at, deficit_at
-        ) >= (longint'(1) << 20)) begin
-      jobs[job].keep_from = cycle + 1;
+    // Pass 0 keeps priority when it starts with it. Priority is tested alone,
+    // because the key added to it can be negative. The keep is decided on a
+    // bucket level one cycle younger than the pick order uses, and the token
+    // age is not specified, so where the level crosses S between the two the
+    // bench follows the keep_q of the design.
+    if (p == 0 && jobs[job].keep_from < 0) begin
+      keep = urgent(c, token_at);
+      if (keep != urgent(c, (token_at + 1) % HISTORY)) begin
+        keep = u_sched.keep_q[c];
+        seen_keep_either++;
+      end
+      if (keep) jobs[job].keep_from = cycle + 1;
     end
     seen_chase += pass_cmd.chase;
     seen_from_s += (pass_cmd.f_src == FSRC_S);
-    if (ctx_priority(c, token_at, deficit_at) >= (longint'(1) << 20)) seen_latency_pick++;
+    if (urgent(c, token_at)) seen_latency_pick++;
     check(
         !(jobs[job].stopped && cycle > jobs[job].stop_cycle + 1)
           && !(jobs[job].aborted && cycle > jobs[job].abort_cycle + 1),
@@ -1831,6 +1856,13 @@ module sched_bench
     end
   endtask
 
+  // One latency slot off the bucket. A debit stops at its floor, and a level
+  // already below the floor stays where it is.
+  function automatic longint debit(longint level, longint floor);
+    if (level - (1 << TOKEN_FRAC) >= floor) return level - (1 << TOKEN_FRAC);
+    return level > floor ? floor : level;
+  endfunction
+
   task automatic check_accounting(int h);
     bit     backlog        [NUM_QUEUES];
     bit     expire         [NUM_QUEUES];
@@ -1847,7 +1879,13 @@ module sched_bench
     longint cap;
     bit     occupied_now   [   NUM_CTX];
 
-    // Registered outputs against the model of the previous cycle
+    // Registered outputs against the model of the previous cycle. A debit in
+    // the cycle of a depth change may come before or after the fill.
+    if (ref_level_either && int'($signed(tokens)) == int'(ref_level_other >>> TOKEN_FRAC)) begin
+      ref_level = ref_level_other;
+      ref_tokens_hist[(h+HISTORY-1)%HISTORY] = int'(ref_level >>> TOKEN_FRAC);
+    end
+    ref_level_either = 1'b0;
     check(int'($signed(tokens)) == int'(ref_level >>> TOKEN_FRAC), $sformatf(
           "BUCKET_LEVEL %0d, expected %0d", $signed(tokens), ref_level >>> TOKEN_FRAC));
     if (snap_taken) begin
@@ -1993,21 +2031,22 @@ module sched_bench
       for (int r = 0; r < 6; r++) ref_count[r] = 0;
     end
 
-    // Token bucket, filled when its depth changes (here once after reset)
-    cap = longint'(DEPTH) << TOKEN_FRAC;
-    next_level = ref_level + RATE;
+    // Token bucket. Rate and depth are registered beside it, so a new rate
+    // refills from the next cycle. A new depth fills the bucket at once,
+    // after reset as well.
+    floor = ref_ev_keep ? -(ref_ev_debt << TOKEN_FRAC) : 0;
+    cap = ref_depth_q << TOKEN_FRAC;
+    next_level = ref_level + ref_rate_q;
     if (next_level > cap) next_level = cap;
-    if (ref_ev_latency) begin
-      floor = ref_ev_keep ? -(ref_ev_debt << TOKEN_FRAC) : 0;
-      if (next_level - (1 << TOKEN_FRAC) < floor) begin
-        if (next_level > floor) next_level = floor;
-      end else begin
-        next_level -= (1 << TOKEN_FRAC);
-      end
+    if (ref_ev_latency) next_level = debit(next_level, floor);
+    if (longint'(sched_cfg.bucket_depth) != ref_depth_q) begin
+      next_level       = longint'(sched_cfg.bucket_depth) << TOKEN_FRAC;
+      ref_level_other  = debit(next_level, floor);
+      ref_level_either = ref_ev_latency;
     end
-    if (!ref_depth_seen) next_level = cap;
-    ref_depth_seen = 1'b1;
     ref_level = next_level;
+    ref_rate_q = longint'(sched_cfg.bucket_rate);
+    ref_depth_q = longint'(sched_cfg.bucket_depth);
     ref_tokens_hist[h] = int'(ref_level >>> TOKEN_FRAC);
 
     // Events of this cycle
@@ -2124,6 +2163,20 @@ module sched_bench
     sreq_ready = chance_ppm(700000);
   endtask
 
+  // The bucket rate alternates every RATE_PERIOD cycles, and the depth
+  // changes once, halfway through the arrivals
+  task automatic drive_bucket();
+    if (RATE_PERIOD > 0 && cycle % RATE_PERIOD == RATE_PERIOD - 1) begin
+      sched_cfg.bucket_rate = (sched_cfg.bucket_rate == TOKEN_W'(RATE)) ? TOKEN_W'(SECOND_RATE)
+          : TOKEN_W'(RATE);
+      seen_rate_change++;
+    end
+    if (SECOND_DEPTH >= 0 && cycle == CYCLES / 2) begin
+      sched_cfg.bucket_depth = TOKEN_W'(SECOND_DEPTH);
+      seen_depth_change++;
+    end
+  endtask
+
   task automatic drive_counters();
     perf_snapshot = !chance_ppm(100000);
     perf_clear    = chance_ppm(2000);
@@ -2171,6 +2224,8 @@ module sched_bench
             && (RATE == 0 || (seen_latency_pick > 0 && seen_hold > 0)),
           "a scheduling case was never reached");
       check(code_holds(0) == 1'b0 || seen_bulk_hold > 0, "no held pass on a code that may hold");
+      check(RATE_PERIOD == 0 || seen_rate_change > 1, "the bucket rate never changed");
+      check(SECOND_DEPTH < 0 || seen_depth_change == 1, "the bucket depth did not change once");
       check(
           !EVERY_CASE || (STALL == 0 || seen_stall > 0) && (SOFT_PCT == 0 || seen_soft > 0)
               && (BAD_PPM == 0 || seen_bad > 0)
@@ -2193,10 +2248,11 @@ module sched_bench
       passed_o = passed;
       failed_o = failed;
       $display(
-          "sched[%0d ctx %0d queues]: %0d jobs in %0d cycles, %0d chased passes, %0d given up, %0d restores, %0d takes, %0d cancels, %0d rounds, %0d forfeits, %0d forgiven, %0d grace ends, %0d latency picks, %0d held, %0d from S",
+          "sched[%0d ctx %0d queues]: %0d jobs in %0d cycles, %0d chased passes, %0d given up, %0d restores, %0d takes, %0d cancels, %0d rounds, %0d forfeits, %0d forgiven, %0d grace ends, %0d latency picks, %0d held, %0d from S, %0d bucket rate changes, %0d depth changes, %0d keeps on a level crossing S",
           NUM_CTX, NUM_QUEUES, jobs.size(), cycle, seen_chase, seen_abandon, seen_restore,
           seen_take, seen_cancel, seen_round, seen_forfeit, seen_forgiven, seen_grace_end,
-          seen_latency_pick, seen_hold, seen_from_s);
+          seen_latency_pick, seen_hold, seen_from_s, seen_rate_change, seen_depth_change,
+          seen_keep_either);
       $display(
           "sched[%0d ctx %0d queues]: %0d stalled, %0d soft, %0d bad, %0d failed loads (%0d chased), aborts: %0d queued, %0d admitted, %0d loading, %0d ready, %0d staged, %0d draining, %0d restoring, %0d in flight, %0d done, %0d sending, reserve: %0d bulk admissions to the highest context, %0d cycles set but not in effect",
           NUM_CTX, NUM_QUEUES, seen_stall, seen_soft, seen_bad, seen_fail, seen_fail_chase,

@@ -22,7 +22,8 @@ module tb_sched;
     forever #(PERIOD / 2) clk = !clk;
   end
 
-  // Four contexts, one latency queue, a bucket that runs dry, aborts
+  // Four contexts, one latency queue, a bucket that runs dry and stops
+  // refilling now and then, aborts
   sched_bench #(
       .NUM_CTX     (4),
       .NUM_QUEUES  (6),
@@ -32,6 +33,8 @@ module tb_sched;
       .QUANTUM     (8),
       .RATE        (48),
       .DEPTH       (40),
+      .SECOND_RATE (0),
+      .RATE_PERIOD (1733),
       .CHUNKS      (6),
       .PAUSE_PCT   (3),
       .ARRIVE_PPM  (4000),
@@ -78,7 +81,8 @@ module tb_sched;
       .tier_seen_o (tier_seen[1])
   );
 
-  // Eight contexts and sixteen queues, two of them latency class, no aborts
+  // Eight contexts and sixteen queues, two of them latency class, no aborts,
+  // a slower bucket rate at times and a deeper bucket halfway
   sched_bench #(
       .NUM_CTX     (8),
       .NUM_QUEUES  (16),
@@ -88,6 +92,9 @@ module tb_sched;
       .QUANTUM     (16),
       .RATE        (128),
       .DEPTH       (100),
+      .SECOND_RATE (20),
+      .RATE_PERIOD (2311),
+      .SECOND_DEPTH(160),
       .CHUNKS      (10),
       .PAUSE_PCT   (2),
       .ARRIVE_PPM  (2000),
@@ -106,7 +113,8 @@ module tb_sched;
       .tier_seen_o (tier_seen[2])
   );
 
-  // Three contexts and seven queues, a full bucket and quantum 2
+  // Three contexts and seven queues, a bucket that is mostly full, and
+  // quantum 2
   sched_bench #(
       .NUM_CTX     (3),
       .NUM_QUEUES  (7),
@@ -116,6 +124,8 @@ module tb_sched;
       .QUANTUM     (2),
       .RATE        (300),
       .DEPTH       (20),
+      .SECOND_RATE (37),
+      .RATE_PERIOD (997),
       .CHUNKS      (4),
       .PAUSE_PCT   (4),
       .ARRIVE_PPM  (3000),
