@@ -671,10 +671,11 @@ carries a reason (a bad descriptor) in the cycle of an abort of its own queue,
 where the record takes ABORT in place of the reason of the head. The same arm
 was missed in qld_sched before qld_admit was split out of it.
 
-The rule of unit-sched gives no data file to the qld_admit unit testbench, so
-its points were written to coverage.dat in the working folder and are not in
-the figures of Table 11. Merged by hand with the data of the run, they leave
-the qld_admit figures unchanged.
+In that run the rule of unit-sched gave no data file to the qld_admit unit
+testbench, so its points were written to coverage.dat in the working folder
+and are not in the figures of Table 11. Merged by hand with the data of the
+run, they leave the qld_admit figures unchanged. The rule now writes them to
+unit-admit.dat beside the others, which has not been run in make coverage.
 
 Since the deficits of qld_share_credit are held within the credit and debt
 limits, the pick and admission keys of qld_share saturate only when a limit

@@ -43,7 +43,7 @@ $(SCHED_DIR)/Vtb_admit: $(ADMIT_SRC) rtl/qld_assert.svh rtl/qld_lint.vlt dv/unit
 
 # The summary lines are printed last, after any simulator messages
 unit-sched: $(SCHED_DIR)/Vtb_sched $(SCHED_DIR)/Vtb_admit
-	@$(SCHED_DIR)/Vtb_admit +verilator+rand+reset+2 +verilator+quiet > $(SCHED_DIR)/admit.log 2>&1; \
+	@$(SCHED_DIR)/Vtb_admit +verilator+rand+reset+2 +verilator+quiet $(call cover_file,unit-admit) > $(SCHED_DIR)/admit.log 2>&1; \
 	  status=$$?; grep -v '^admit: [0-9]' $(SCHED_DIR)/admit.log; \
 	  grep '^admit: [0-9]' $(SCHED_DIR)/admit.log || echo 'admit: 0 passed, 1 failed'; \
 	  test $$status = 0
