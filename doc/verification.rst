@@ -341,8 +341,14 @@ dv/builds.mk. Table 5 lists them.
    top-z64-hold-mix
    top-z64-hold23        z64        Codes of hold 2 and 3 in the two code slots, columns of
                                     three and four slots (test list of dv/cover/cover.mk)
-   top-z64-quantum-max   z64        QUANTUM 65,535 with weight-1 queues, so the pick and
-                                    admission keys saturate (test list of dv/cover/cover.mk)
+   top-z64-quantum-max   z64        QUANTUM 65,535 with weight-1 queues, no round within
+                                    the run (test list of dv/cover/cover.mk)
+   top-z64-deficit-high  z64        A debt limit of 0 and one queue, whose deficit reaches
+                                    40,000 slots, so the pick and admission keys saturate
+                                    high (test list of dv/cover/cover.mk)
+   top-z64-deficit-low   z64        A debt limit of 65,535 and one queue charged past
+                                    -32,768 slots, so both keys saturate low (test list of
+                                    dv/cover/cover.mk)
    unit-sched            several    Admission, deficits, bucket through rate and depth changes,
                                     bank S, chasing, stall stops, failed loads, bad heads,
                                     queue aborts, and record-only admissions against the
