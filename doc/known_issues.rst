@@ -138,42 +138,26 @@ names the make target that measured it.
                                                           72.5% once T passes about 250 cycles, whatever the rules. make
                                                           share-model gives 13% to 21% at T = 200. make target-share-closed
                                                           and top-share-closed run T = 100 (5.2% and 8.5%)
-   22   make coverage has no figures on the present RTL   A run of make coverage on the present tree was started as make
-                                                          coverage OBJ=build/cov. The test runner's sub-makes inherit OBJ
-                                                          from that command line in place of the coverage build folder that
-                                                          cover-run hands them, so every test tried to build an
-                                                          uninstrumented harness of its own and failed, and the run was
-                                                          stopped with no figures. make coverage works only with OBJ left at
-                                                          its default or set in the environment. The per-unit table of the
-                                                          verification plan (section 6) is therefore that of the tree before
-                                                          the scheduler rework, where every unit had at least 90% of lines
-                                                          and branches, and qld_admit and qld_share_credit have no figure
-   23   make coverage runs outside CI                     It needs about 7,000 CPU seconds, nearly all of it compiling
-                                                          instrumented C++, which is about an hour on two cores
-   24   The unit testbench of qld_admit does not          Record-only admissions neither mark nor clear the displaced flags.
-        exercise record-only admissions                   The qld_admit bench ties the abort input low and gives its heads
-                                                          no reason, so that rule is checked only at the top level
-                                                          (top-z64-abort, top-z64-bad-desc), where the flags are not
-                                                          observed (found by reading the bench)
-   25   The CI time on two cores has not been measured    Before the proof record, .ci/run passed in 4,604 s on a fresh
-        on the present tree                               clone pinned to two otherwise idle cores (taskset -c 0,1). On the
-                                                          present tree .ci/run passed on a fresh clone with an empty HOME
-                                                          and CI=true in 2,963 s on the shared eight-core machine (make lint
-                                                          elab test 1,564 s with 75 tests passed and 4 known failures, make
-                                                          mutants-ci 1,349 s with 21 rows killed and 7 proofs taken from
-                                                          dv/mutants/proofs.tsv, make formal-ci 50 s), using 8,224 CPU
-                                                          seconds. On two cores that is at least 69 minutes, over the hour
-                                                          though within the 120 minutes of the CI cut-off. It has not been
-                                                          timed on two idle cores, because the machine was shared with the
-                                                          unit layouts. make test starts the default harness build first,
-                                                          and its longest test, unit-sched (526 s, mostly its build), starts
-                                                          sixth
-   26   The model and the RTL differ by more than a few   binary-open (model 12.8%, default build 20.4%), latency-stream,
+   22   make coverage runs outside CI                     It needs about 10,000 CPU seconds, nearly all of it compiling
+                                                          instrumented C++. Its last run took 5,319 s on three cores of the
+                                                          shared machine (verification plan, section 6.4, Table 15), before
+                                                          the faster build settings that it shares with make test
+   23   The model and the RTL differ by more than a few   binary-open (model 12.8%, default build 20.4%), latency-stream,
         points in four share scenarios                    short and binary-c3 (doc/share_model.rst, section 7). Two of the
                                                           gaps come from scenarios that are not the same case in the model
                                                           and the harness. The binary-c3 gap at Z = 64 and the binary-open
                                                           gap have not been explained beyond one and two passes of the
                                                           weight-1 queue
+   24   The token age of the keep decision of a latency   The pick orders contexts on a bucket level two cycles old, and
+        pass 0 is not specified                           qld_sched sets the keep of a pass 0 from ctx_urgent_o, one cycle
+                                                          younger. Where the level reaches S between the two, a job picked
+                                                          without priority keeps it and can leave the bucket a few slots in
+                                                          debt (unit-sched, u_ctx3, once in its run, BUCKET_LEVEL -1 to -4
+                                                          against a floor of 0). The unit-sched reference accepts either
+                                                          decision there and follows the keep_q of the design, and counts
+                                                          such passes. Forming both from the same age would change
+                                                          qld_sched, and was not done, so the synthesis and layout figures
+                                                          stay those of this RTL (found by the unit-sched bench)
    ===  ================================================  ==================================================================
 
 2. Fair Share
