@@ -198,12 +198,12 @@ requirements' figures.
 | Share scenarios reported only: 8:4:2:1 on two bulk contexts, weights 4,4,4,4 and twelve of 1, a 120-slot code, soft jobs at cap 60 | every job completes, worst 92.4%, 131.2%, 59.0% and 126.6% off | reported | make target-share-binary-c3, target-share-team-flat, target-share-short, target-share-soft |
 | Fair-share model, every share scenario | predicted figures beside the RTL's in doc/share_model.rst, section 7 | - | make share-model |
 | RBER at FER 1e-2, soft3, model against sum-product | 1.794e-2 against 1.937e-2 (ratio 0.926) | within 8% | make fer |
-| Formal proofs at small sizes | qld_queues, qld_out, qld_ctxmem and qld_share (credit with limits, grace and forgiven debt) proved by k-induction, qld_sched bounded at 24 cycles, the carry-save credit totals bounded at 7 cycles, every cover reached and every broken copy caught | every task decided | make formal, make formal-ci (doc/verification.rst, section 5) |
-| Code coverage per unit, CI test list | On the tree before the scheduler rework, every unit at least 90% of lines and of branches (lowest 97.4% of branches, qld_share). Not measured on the present RTL (known issue 22). cp_class_change_busy is now hit by top-share-class-change | 90% of lines and of branches in every unit | make coverage (doc/verification.rst, section 6) |
+| Formal proofs at small sizes | qld_queues, qld_out, qld_ctxmem and qld_share (credit with limits, grace and forgiven debt) proved by k-induction, qld_sched bounded at 24 cycles (1,870 s on the present RTL), the carry-save credit totals bounded at 7 cycles, every cover reached and every broken copy caught | every task decided | make formal, make formal-ci (doc/verification.rst, section 5) |
+| Code coverage per unit, CI test list | 100% of lines in every unit, 100% of branches in every unit but qld_admit (56 of 57, 98.2%), every functional cover point hit, on the RTL of the present tree | 90% of lines and of branches in every unit | make coverage (doc/verification.rst, section 6) |
 | Mutants, 30 one-line RTL faults | 21 killed, 7 proved equivalent, 2 waived (reasons in doc/mutants.rst), none surviving | every row killed or proved equivalent, at most two waived | make mutants, make mutants-ci (doc/mutants.rst) |
 | CI run on a fresh clone | passed on a fresh clone of the present tree with an empty HOME in 2,963 s on a shared eight-core machine: make lint elab test 1,564 s (75 tests passed, 4 known failures), make mutants-ci 1,349 s, make formal-ci 50 s, 8,224 CPU seconds in all, at least 69 minutes on two cores (known issue 25) | under an hour on two cores | bash .ci/run |
 | Full-size synthesis at 450 MHz, before placement, tree before the scheduler rework | 3,087,145 cells, 376,703 flops, 374 macros, worst WC setup slack +455.8 ps | no negative slack | make synth (doc/synthesis.rst) |
-| qld_sched alone at the default build, before placement | 70,328 cells, 7,755 flops, worst WC setup slack -56.6 ps (sched_cfg_i to the token-bucket level, known issue 13) | no negative slack | make synth-sched |
+| qld_sched alone at the default build, before placement | 71,470 cells, 7,771 flops, worst WC setup slack +72.1 ps (pass_result_i to the pass decision), with BUCKET_RATE and BUCKET_DEPTH registered beside the token bucket | no negative slack | make synth-sched (doc/synthesis.rst, section 3.5) |
 | RAM per context | 472,064 logical bits, 720,896 in macros | about 455 Kbit | make synth |
 | Layout build synthesis at 450 MHz, before placement | 182,958 cells, 29,909 flops, 60 macros, worst WC setup slack +410.7 ps | no negative slack | make synth-layout |
 | Gate-level top-level test, layout build netlist in Icarus | seven hard and soft jobs equal to the model in every output beat and status field, 1,091 cycles, every control output known | one top-level test passes | make gls-top |
