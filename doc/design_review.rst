@@ -5,11 +5,11 @@ Design Review Results
 1. Findings
 ===========
 
-The plan was reviewed before design work by working concrete cases through it.
-Every fault that was shown with a failing case is listed in Table 1 with its
-fix and the test or run that covers it. Rows 11 to 15 come from a second
-reading of the plan, rows 16 to 19 from the review of any-row lanes, rows 20
-to 24 from the review of held passes and context turns, and rows 25 to 29 from
+The architecture was reviewed before design work by working concrete cases
+through it. Every fault that was shown with a failing case is listed in Table
+1 with its fix and the test or run that covers it. Rows 11 to 15 come from a
+second reading of the architecture, rows 16 to 19 from the review of any-row
+lanes, rows 20 to 24 from the review of held passes and context turns, and rows 25 to 29 from
 the review of credit per issued slot and entitled residence.
 
 .. table:: Table 1. Review findings

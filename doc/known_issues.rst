@@ -14,7 +14,7 @@ names the make target that measured it.
    #    Item                                              Reason
    ===  ================================================  ==================================================================
    1    Fair share misses 10% where the backlogged bulk   Table 2 gives every queue that misses. The rules were chosen on
-        queues outnumber the bulk contexts, and at        the pass-level model over 25 rule sets (doc/share_model.rst, Table
+        queues outnumber the bulk contexts, and at        the pass-level model over 26 rule sets (doc/share_model.rst, Table
         8:4:2:1 on four bulk contexts                     3) and built once in RTL, and Table 3 below lists the earlier
                                                           attempts. Where queues outnumber the bulk contexts they take turns
                                                           on a rotating context by whole jobs of about nine passes, so a
@@ -40,7 +40,7 @@ names the make target that measured it.
                                                           top-chase-pause-short reads 93.6% over twelve pauses, 31.9 idle
                                                           cycles a pause, within the 32 of the interface specification
                                                           (section 8.3)
-   5    Several scheduling rules have had no independent  The plan's reviews covered the mechanisms, not the exact rules
+   5    Several scheduling rules have had no independent  The design reviews covered the mechanisms, not the exact rules
         review                                            built. The values chosen on the pass-level model (QUANTUM 8,
                                                           credit limit 640, debt limit 1,280, grace 2,048 cycles,
                                                           eligibility at a whole bulk context), grace credit, the displaced
@@ -48,8 +48,8 @@ names the make target that measured it.
                                                           ended, the 1,024-slot job term of the admission key, the held-pass
                                                           comparison, the restore cancelled for a latency pass 0, the bucket
                                                           fill on a BUCKET_DEPTH write and bulk jobs never chasing
-                                                          (interface specification, sections 8.1 to 8.3) were chosen by the
-                                                          team alone
+                                                          (interface specification, sections 8.1 to 8.3) were chosen without
+                                                          such a review
    6    The held-pass comparison uses deficits up to      The pick compares saturated deficits that were registered for the
         four cycles old                                   pass order, so a pass can be held, or not held, on a difference
                                                           that has just changed (found by reasoning, not seen)
@@ -63,10 +63,10 @@ names the make target that measured it.
                                                           does not assert. Its latency jobs run without priority once the
                                                           bucket is empty and are then served by deficit like bulk jobs
                                                           (interface specification, section 8.2), so its 4,464 slots a
-                                                          window follow its fair share of 2/9 rather than the bucket (found
-                                                          by reasoning while writing top-latency-bucket-change, which runs
-                                                          every latency job with priority and checks the allowance over each
-                                                          span between bucket writes)
+                                                          window in make target-share-latency-stream follow its fair share
+                                                          of 2/9 rather than the bucket (found by reasoning).
+                                                          top-latency-bucket-change runs every latency job with priority and
+                                                          checks the allowance over each span between bucket writes
    8    A pass of one slot is followed by one idle cycle  seq_ready_next_o is formed from registers alone, so the pick
                                                           cannot start a pass in the cycle that follows a one-slot pass.
                                                           Only a code of one block column has such a pass
@@ -91,21 +91,22 @@ names the make target that measured it.
                                                           fix made so far was to the summed bulk weight of admission (-446.3
                                                           ps, now a balanced tree). Registering BUCKET_RATE and the cap in
                                                           qld_share would take the port budget off the bucket path
-   14   make elab runs at the layout and z64 builds in    Yosys takes about nine minutes on qld_cnu alone at Z = 256, so the
-        CI                                                default build is checked by make elab-default outside CI
+   14   make elab runs at the layout and z64 builds in    make elab-default spends about nine minutes in Yosys on qld_cnu at
+        CI                                                Z = 256, so the default build is checked by make elab-default
+                                                          outside CI
    15   qld_sched is proved only to 24 cycles, and the    k-induction of qld_sched needs invariants over the context table,
-        credit totals of qld_share only to 7              bank S and the chase state, and its bounded run takes 10 to 17
-                                                          minutes, so it is left out of make formal-ci. The carry-save
-                                                          totals are proved at fixed weights 1 to 4, QUANTUM 8 and a free
-                                                          round span. Per-queue credit accounting and the deficit limits are
-                                                          proved without bound, and the identity is asserted in every
-                                                          simulation (make formal)
+        credit totals of qld_share only to 7              bank S and the chase state, and its bounded run takes 10 to 31
+                                                          minutes (make formal-qld_sched-prove), so it is left out of make
+                                                          formal-ci. The carry-save totals are proved at fixed weights 1 to
+                                                          4, QUANTUM 8 and a free round span. Per-queue credit accounting
+                                                          and the deficit limits are proved without bound, and the identity
+                                                          is asserted in every simulation (make formal)
    16   Context-memory isolation is proved in qld_ctxmem  Only the reads of qld_out and the pass commands of qld_sched are
         under the tag contract of the units that feed it  proved to carry the owner's tag. qld_llrmap, qld_seq, qld_cnu and
                                                           qld_vnu are checked in simulation only (found by reasoning)
-   17   qld_sched.sv holds about 690 lines of logic       The team splits a module past about 600 lines. Admission, bank S,
-                                                          the stall state and the credit of qld_share are split out. The
-                                                          pass candidates, pick and staging could leave qld_sched next
+   17   qld_sched.sv holds about 690 lines of logic       Modules past about 600 lines are split in this design. Admission,
+                                                          bank S, the stall state and the credit of qld_share are split out.
+                                                          The pass candidates, pick and staging could leave qld_sched next
    18   The gate-level test covers decoding only, on the  make gls-top runs seven hard and soft jobs of one code in Icarus,
         synthesis netlist of the layout build             with no cell delays. Queue abort, input errors, reset under
                                                           traffic and the default build have no gate-level run, because
@@ -125,12 +126,13 @@ names the make target that measured it.
                                                           passed on the trees before the fair-share rework and have not been
                                                           laid out since. qld_perm, qld_out and qld_llrmap passed on RTL
                                                           that has not changed since
-   20   qld_cnu is laid out at MAX_ROWS 4                 qld_cnu is 72,424 cells at the layout build (MAX_ROWS 8), too
-                                                          large to route in the memory of the layout machine, so make
-                                                          pnr-cnu uses build layout_rows4. top-layout-rows4 runs that build
-                                                          in CI on code l420_z16 (4 x 20, weight-3 columns), because no
-                                                          weight-4 code of four block rows without 4-cycles was found at Z =
-                                                          16, so columns of four circulants are not simulated at MAX_ROWS 4
+   20   qld_cnu is laid out at MAX_ROWS 4                 qld_cnu is 72,424 cells at the layout build (MAX_ROWS 8, synthesis
+                                                          step of make pnr-cnu), too large to route in the memory of the
+                                                          layout machine, so make pnr-cnu uses build layout_rows4.
+                                                          top-layout-rows4 runs that build in CI on code l420_z16 (4 x 20,
+                                                          weight-3 columns), because no weight-4 code of four block rows
+                                                          without 4-cycles was found at Z = 16, so columns of four
+                                                          circulants are not simulated at MAX_ROWS 4
    21   The closed-loop share target holds only for a     A queue whose firmware submits each job after the status of the
         short firmware turnaround                         previous one holds one job at a time. With one job in flight the
                                                           weight-3 queue of 3:1 can take at most 1,330 / (1,330 + 0.91 x

@@ -276,7 +276,7 @@ test, and it takes every equivalent row from the proof record (section 3.2),
 or proves the row again where the record no longer matches the tree. A
 weakened test, or an RTL change that breaks an equivalence, therefore fails
 the target. Waived rows are not run. The targets are independent and can run
-in parallel with make -j. A unit joins MUTANT_UNITS in the landing where its
+in parallel with make -j. A unit joins MUTANT_UNITS in the commit where its
 own tests first pass, and a row that still survives is left out of mutants-ci
 until it is resolved, while make mutants keeps failing on it. MUTANT_UNITS can
 be given on the command line to run the share of some units alone.
@@ -339,7 +339,7 @@ equivalent row proved.
 3.4 Run Time on Two Cores
 -------------------------
 
-CI on a landing is cut off after 120 minutes, and .ci/run must finish within
+A CI run is cut off after 120 minutes, and .ci/run must finish within
 an hour on two cores. In the run on commit 2b7c710 above, the seven proofs
 took about half of make mutants-ci (m29 alone 703 seconds), and the killed
 rows ran one at a time.
@@ -400,8 +400,11 @@ with all 21 rows killed and the seven proofs taken from the record.
 4.1 Runs
 --------
 
-The latest run was made on the RTL of commit 976d18b with make -k -j4
-mutants-ci MUTANT_RECORD=1 (section 3.3). Every other row that was listed as
+The latest run of every CI row is that of .ci/run on two cores on commit
+363fae3 (Quinebaug-LDPC Verification, section 6.4, Table 14), where all 21
+killed rows were killed and the seven proofs were taken from the record. The
+latest run of the whole table was made on the RTL of commit 976d18b with make
+-k -j4 mutants-ci MUTANT_RECORD=1 (section 3.3). Every other row that was listed as
 killed was killed again, by the check that Table 6 names. Row m33 survived
 top-chase-pause-short, and unit-sched kills it (section 5.2). Rows m14, m16,
 m20, m21, m22 and m26 were proved equivalent again in 204 to 699 seconds. The
@@ -489,11 +492,11 @@ the seven rows of qld_sched, qld_admit and qld_share that are killed (m04,
 m08, m11, m13, m28, m32 and m36) were run again against their tests, each by
 make mutant-ID, and every one was killed, m04 again by the cycle watchdog.
 Their lines are now qld_sched.sv:342, 773, 164 and 658, qld_admit.sv:361 and
-qld_share.sv:598 and 230, and the line column of the table follows them, as it
+qld_share.sv:606 and 230, and the line column of the table follows them, as it
 does for the rows of qld_intake, whose lines moved with the new registers. The
 seven equivalent rows were proved again by make mutants-record, which rewrote
 dv/mutants/proofs.tsv. The rows of qld_intake were not run again by hand, and
-make mutants-ci in .ci/run runs every row on each landing.
+make mutants-ci in .ci/run runs every row in every CI run.
 
 4.2 Units
 ---------
@@ -611,8 +614,8 @@ of m29 not equivalent.
 Row m33 is killed by unit-sched on the RTL of commit 976d18b (see the end of
 this section). Row m28 is killed by a test written after the first run, and row m29 is
 proved equivalent. The rows of m29 and m33 in Tables 6
-and 7 give the results of this section, which were run on the RTL of commit
-4da5fa0 on the shared machine of section 4.1, at a load average between 14
+and 7 give the results of this section. m29 was proved on the RTL of commit
+4da5fa0 and m33 killed on that of 976d18b, on the shared machine of section 4.1, at a load average between 14
 and 33. Both rows then ran again in the CI run of section 3.3, and Table 7
 gives their times in the two-core run of section 3.4.
 

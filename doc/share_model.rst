@@ -261,7 +261,7 @@ option of ``qld_ref share``, given in parentheses.
 ===============
 
 Row 21 of Table 3 is the rule set chosen. Its values are given in Table 4,
-with its two structural changes, which the RTL does not have yet.
+with its two structural changes, both built in the RTL.
 
 .. table:: Table 4. Chosen rules
 

@@ -336,15 +336,15 @@ before any-row lanes, holds, soft loads and abort, with 18,496 routed nets,
 no DRC violation, +567.1 ps setup at WC and +5.0 ps hold at BC.
 
 qld_cnu at build layout_rows4 went through clock tree synthesis with 262 hold
-buffers and +311.1 ps setup slack on estimated parasitics, and had reached
-global route when this table was recorded. qld_vnu went through clock tree
-synthesis with 315 hold buffers and +422.4 ps setup slack, and had reached
-global route. No layout of qld_cnu at any MAX_ROWS has finished detailed route.
+buffers and +311.1 ps setup slack on estimated parasitics, and reached global
+route. qld_vnu went through clock tree synthesis with 315 hold buffers and
++422.4 ps setup slack before it passed. No layout of qld_cnu at any MAX_ROWS
+has finished detailed route.
 Its only earlier figures are those of commit 44b9f2e at MAX_ROWS = 8 (47,344
 cells), which went through global route with +410.3 ps setup and +10.4 ps
-hold slack at WC on global-route parasitics. qld_vnu last finished at commit
-44b9f2e, before its hold stages, with 16,581 routed nets, no DRC violation,
-+479.2 ps setup at WC and +10.3 ps hold at WC.
+hold slack at WC on global-route parasitics. Before afaaa2a, qld_vnu last
+finished at commit 44b9f2e, before its hold stages, with 16,581 routed nets,
+no DRC violation, +479.2 ps setup at WC and +10.3 ps hold at WC.
 
 The worst setup path of the 25% layout of qld_seq (+86.9 ps at WC) runs from
 pass_start_i through the slot issue logic to seq_ready_next_o without a flop.
@@ -536,7 +536,7 @@ context, the same mapping as Table 4.
 
 qld_cnu was not run alone. It holds the working banks of 20 rows x 256
 columns with their any-row selects, and at the layout build it is already
-47,344 cells, so at full size it is the bulk of the block and would take most
+72,424 cells (Table 2), so at full size it is the bulk of the block and would take most
 of the time of make synth.
 
 4. Limits of the Results

@@ -9,9 +9,9 @@ The C++ reference model (model/) is written from the interface specification
 alone, and so are the top-level harness and its scenarios (dv/tb/). The
 harness links the model, drives the block at its ports like firmware, a sense
 source and a DMA sink would, and checks every job against the model's decode of
-the same channel LLRs. The units with the hardest datapaths (qld_cnu, qld_perm
-and qld_vnu) also have testbenches of their own, each with a reference written
-in the testbench.
+the same channel LLRs. qld_cnu, qld_perm, qld_vnu, qld_seq, qld_llrmap,
+qld_intake, qld_sched and qld_admit also have testbenches of their own, each
+with a reference written in the testbench (Table 5).
 
 Every run is self-checking, uses fixed seeds, starts from random initial state
 (Verilator --x-assign unique --x-initial unique with +verilator+rand+reset+2) and
@@ -559,10 +559,11 @@ so they vary by a factor of about two.
    qld_share         NUM_CTX = 3, NUM_QUEUES = 4          k-induction, 2      83 s      9 of 9      yes
    qld_share totals  NUM_CTX = 3, NUM_QUEUES = 4,         bounded, 7          37 s      (as above)  yes
                      weights 1 to 4, QUANTUM 8
-   qld_sched         NUM_CTX = 3, NUM_QUEUES = 4          bounded, 24         1,870 s   6 of 6      no
+   qld_sched         NUM_CTX = 3, NUM_QUEUES = 4          bounded, 24         1,870 s   6 of 6      cover
    ================  ===================================  ==================  ========  ==========  =======
 
-The cover tasks take 8 s to 89 s and the broken copies 6 s to 192 s. The
+The cover tasks take 8 s to 89 s and the broken copies 6 s to 192 s. Of
+qld_sched, make formal-ci runs the cover task and not the bounded proof. The
 bounded qld_sched proof (make formal-qld_sched-prove) passed on commit
 2f2e486, which registers the bucket rate in qld_share, in 1,870 s at a load of
 about 14 on eight cores.
@@ -643,8 +644,10 @@ The figures of Table 11 were measured by ``make coverage OBJ=build/cov
 JOBS=3`` on commit a6d266a, whose RTL is that of commit 0dcc748. The two tests
 of dv/cover/cover.mk that saturate the keys of qld_share (top-z64-deficit-high
 and top-z64-deficit-low, commit aa47d48) were run on the coverage builds of
-that run before its report was made, so the table holds all 80 tests of the
-present list. Every unit meets the target and no unit is listed as a miss.
+that run before its report was made, so the table holds the 80 tests of the
+list at commit a6d266a and those two. top-latency-bucket-change and the later
+changes of the unit-sched benches were not run under coverage. Every unit
+meets the target and no unit is listed as a miss.
 
 .. table:: Table 11. Line and branch coverage per unit
 
@@ -672,7 +675,7 @@ present list. Every unit meets the target and no unit is listed as a miss.
    qld_top             10/10, 100%      2/2, 100%       none
    ==================  ===============  ==============  ==========
 
-One branch arm was not taken. In qld_admit, no test admits a head that
+One branch arm was not taken. In qld_admit, no test of that run admits a head that
 carries a reason (a bad descriptor) in the cycle of an abort of its own queue,
 where the record takes ABORT in place of the reason of the head. The same arm
 was missed in qld_sched before qld_admit was split out of it.
@@ -809,7 +812,7 @@ read from the process accounting of .ci/run at the end of each phase.
    ==============================================  ==============================  ========  ========
    Lint of seven builds, elaboration of two        make -j2 lint elab              72        102
    Model library and seven harness builds          make test JOBS=2, builds        1,047     2,067
-   Seven unit testbench builds and 79 tests        make test JOBS=2, tests         685       1,348
+   Eight unit testbench builds and 79 tests        make test JOBS=2, tests         685       1,348
    21 killed rows run, 7 proofs from the record    make -k -j2 mutants-ci JOBS=2   718       1,398
    Ten proof and cover runs, five broken copies    make -k -j2 formal-ci           112       199
    Whole run                                       bash .ci/run                    2,634     5,114

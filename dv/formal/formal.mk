@@ -10,7 +10,7 @@ FORMAL_UNITS   := qld_queues qld_out qld_ctxmem qld_share qld_sched
 FORMAL_RUNS    := $(foreach unit,$(FORMAL_UNITS),$(unit)-prove $(unit)-cover) qld_share-totals
 
 # Runs that finish within five minutes on one core. The bounded qld_sched
-# proof takes ten to seventeen minutes and runs in make formal only.
+# proof takes ten to thirty minutes and runs in make formal only.
 FORMAL_CI_RUNS := $(filter-out qld_sched-prove,$(FORMAL_RUNS))
 
 # Property modules bound into the Verilator builds

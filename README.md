@@ -144,7 +144,8 @@ coverage Debian's lcov, and make gls Icarus Verilog. codes/regen.sh needs
 galois and NumPy. The CI test commands are
 
 ```
-make lint elab test JOBS=8
+make -j8 --output-sync=target lint elab
+make test JOBS=8
 make -k -j4 mutants-ci JOBS=8
 make -k -j8 formal-ci
 ```
