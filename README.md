@@ -204,7 +204,7 @@ requirements' figures.
 | Mutants, 30 one-line RTL faults | 21 killed, 7 proved equivalent, 2 waived (reasons in doc/mutants.rst), none surviving | every row killed or proved equivalent, at most two waived | make mutants, make mutants-ci (doc/mutants.rst) |
 | CI run on a fresh clone | passed on a fresh clone of the present tree with an empty HOME in 2,963 s on a shared eight-core machine: make lint elab test 1,564 s (75 tests passed, 4 known failures), make mutants-ci 1,349 s, make formal-ci 50 s, 8,224 CPU seconds in all, at least 69 minutes on two cores (known issue 25) | under an hour on two cores | bash .ci/run |
 | Full-size synthesis at 450 MHz, before placement, tree before the scheduler rework | 3,087,145 cells, 376,703 flops, 374 macros, worst WC setup slack +455.8 ps | no negative slack | make synth (doc/synthesis.rst) |
-| qld_sched alone at the default build, before placement | 71,470 cells, 7,771 flops, worst WC setup slack +72.1 ps (pass_result_i to the pass decision), with BUCKET_RATE and BUCKET_DEPTH registered beside the token bucket | no negative slack | make synth-sched (doc/synthesis.rst, section 3.5) |
+| qld_sched alone at the default build, before placement | 71,470 cells, 7,771 flops, worst WC setup slack +72.1 ps (pass_result_i to at_cap_q), with BUCKET_RATE and BUCKET_DEPTH registered beside the token bucket | no negative slack | make synth-sched (doc/synthesis.rst, section 3.5) |
 | RAM per context | 472,064 logical bits, 720,896 in macros | about 455 Kbit | make synth |
 | Layout build synthesis at 450 MHz, before placement | 182,958 cells, 29,909 flops, 60 macros, worst WC setup slack +410.7 ps | no negative slack | make synth-layout |
 | Gate-level top-level test, layout build netlist in Icarus | seven hard and soft jobs equal to the model in every output beat and status field, 1,091 cycles, every control output known | one top-level test passes | make gls-top |
@@ -213,7 +213,7 @@ requirements' figures.
 
 make pnr lays out the block unit by unit at the layout build (Z = 16, two
 contexts, MAX_ROWS = 8), because the whole block is about 180,000 cells at
-that size. qld_cnu alone is 72,424 cells at MAX_ROWS 8, too large to route in
-the memory of the layout machine, so it is laid out at build layout_rows4
-(MAX_ROWS 4, 44,874 cells). doc/synthesis.rst says which tree each figure
-ran on.
+that size (make synth-layout). qld_cnu alone is 72,424 cells at MAX_ROWS 8,
+too large to route in the memory of the layout machine, so it is laid out at
+build layout_rows4 (MAX_ROWS 4, 44,874 cells, both from the synthesis step of
+make pnr-cnu). doc/synthesis.rst says which tree each figure ran on.
