@@ -173,11 +173,11 @@ the review of credit per issued slot and entitled residence.
    ===  ==============================================  ========  ==============================================  ========================================
 
 Table 2 gives the result of each row as last measured. A result marked make
-test comes from the CI run on a fresh clone of commit 1e8b9c8, in which 75
-tests passed and the four tests listed as known failures failed. Commit
-0dcc748, made after that run and after every other run of Table 2, registers
-BUCKET_RATE and BUCKET_DEPTH in qld_share. No result of Table 2 comes from a
-run of it.
+test comes from the run of .ci/run on a fresh clone of commit 8a15861, in
+which 78 tests passed and the four tests listed as known failures failed. That
+commit holds the RTL of 0dcc748, which registers BUCKET_RATE and BUCKET_DEPTH
+in qld_share. The share, latency and utilization targets (make target-*) were
+measured before 0dcc748 and were not run again on it.
 
 .. table:: Table 2. Results of the tests and runs
 

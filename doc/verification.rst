@@ -825,6 +825,13 @@ The harness builds kept both cores busy (2,067 CPU seconds in 1,047 s) and
 take the largest share of the run. On commit 2b7c710, before the proof record and
 the build settings below, .ci/run took 4,604 s the same way.
 
+The run was made again the same way on commit 8a15861, which adds
+top-latency-bucket-change, the two key-saturation tests and the record-only
+admissions of the qld_admit bench. It passed in 2,535 s using 4,960 CPU
+seconds: make -j2 lint elab 69 s, make test 1,682 s (78 passed and the same 4
+known failures), make -k -j2 mutants-ci 679 s (21 rows killed, 7 proofs from
+the record) and make -k -j2 formal-ci 104 s.
+
 Four settings keep the run short.
 
 - The __Slow files of the harness hold only code that runs once per run, such

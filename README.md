@@ -202,7 +202,7 @@ requirements' figures.
 | Formal proofs at small sizes | qld_queues, qld_out, qld_ctxmem and qld_share (credit with limits, grace and forgiven debt) proved by k-induction, qld_sched bounded at 24 cycles (1,870 s on the present RTL), the carry-save credit totals bounded at 7 cycles, every cover reached and every broken copy caught | every task decided | make formal, make formal-ci (doc/verification.rst, section 5) |
 | Code coverage per unit, CI test list | 100% of lines in every unit, 100% of branches in every unit but qld_admit (56 of 57, 98.2%), every functional cover point hit, on the RTL of the present tree | 90% of lines and of branches in every unit | make coverage (doc/verification.rst, section 6) |
 | Mutants, 30 one-line RTL faults | 21 killed, 7 proved equivalent, 2 waived (reasons in doc/mutants.rst), none surviving | every row killed or proved equivalent, at most two waived | make mutants, make mutants-ci (doc/mutants.rst) |
-| CI run on a fresh clone | passed on a fresh clone of the present tree with an empty HOME in 2,963 s on a shared eight-core machine: make lint elab test 1,564 s (75 tests passed, 4 known failures), make mutants-ci 1,349 s, make formal-ci 50 s, 8,224 CPU seconds in all, at least 69 minutes on two cores (known issue 25) | under an hour on two cores | bash .ci/run |
+| CI run on a fresh clone | passed on a fresh clone with an empty HOME, pinned to two cores of a shared machine, in 2,535 s: make lint elab 69 s, make test 1,682 s (78 tests passed, 4 known failures), make mutants-ci 679 s (21 rows killed, 7 proofs from the record), make formal-ci 104 s, 4,960 CPU seconds in all | under an hour on two cores | bash .ci/run (doc/verification.rst, section 6.4) |
 | Full-size synthesis at 450 MHz, before placement, tree before the scheduler rework | 3,087,145 cells, 376,703 flops, 374 macros, worst WC setup slack +455.8 ps | no negative slack | make synth (doc/synthesis.rst) |
 | qld_sched alone at the default build, before placement | 71,470 cells, 7,771 flops, worst WC setup slack +72.1 ps (pass_result_i to at_cap_q), with BUCKET_RATE and BUCKET_DEPTH registered beside the token bucket | no negative slack | make synth-sched (doc/synthesis.rst, section 3.5) |
 | RAM per context | 472,064 logical bits, 720,896 in macros | about 455 Kbit | make synth |
