@@ -113,17 +113,22 @@ names the make target that measured it.
                                                           Icarus runs about ten cycles a second on the layout-build netlist
                                                           of about 180,000 cells. The routed unit netlists of make pnr are
                                                           not simulated
-   19   Two unit layouts have not finished on the         qld_vnu and qld_seq passed on the present RTL (make pnr-vnu and
-        present RTL, so make pnr has not run to the end   pnr-seq, doc/synthesis.rst, section 3.3). qld_cnu at build
-                                                          layout_rows4 reached global route with +288.0 ps setup and +30.0
-                                                          ps hold slack at WC on global-route parasitics and 271 hold
-                                                          buffers, and was stopped before detailed route, because its
-                                                          detailed route needs more memory than the machine had free beside
-                                                          the qld_vnu route. qld_ctxmem was not run again, and its best
-                                                          figures are global route at commit 040c81e (+548.9 ps setup, +30.3
-                                                          ps hold). qld_cnu has had three attempts and qld_ctxmem two on RTL
-                                                          that holds any-row lanes, none finished. qld_sched and qld_intake
-                                                          passed on the trees before the fair-share rework and have not been
+   19   qld_cnu and qld_ctxmem have not finished layout   qld_vnu and qld_seq passed on the present RTL (make pnr-vnu and
+        on the present RTL, so make pnr has not run to    pnr-seq, doc/synthesis.rst, section 3.3). qld_ctxmem went through
+        the end                                           global route on the present RTL with +548.9 ps setup and +30.3 ps
+                                                          hold slack at WC on global-route parasitics, and its detailed
+                                                          route was stopped for memory in its third pass, with 430
+                                                          violations left after the second (make pnr-ctxmem). qld_cnu at
+                                                          build layout_rows4 reached global route with +288.0 ps setup and
+                                                          +30.0 ps hold slack and was stopped before detailed route for
+                                                          memory (make pnr-cnu). Each has had three attempts on RTL that
+                                                          holds any-row lanes, and both stay misses at these figures. Their
+                                                          detailed routes need about 9 GB (qld_ctxmem) and more than 10 GB
+                                                          (qld_cnu) beside other runs on the 23 GB machine. qld_sched on the
+                                                          present RTL went through global route with +18.3 ps setup and was
+                                                          stopped at the start of detailed route for memory, and it passed
+                                                          on the tree before credit per issued slot (+67.1 ps). qld_intake
+                                                          passed on the tree before the scheduler rework and has not been
                                                           laid out since. qld_perm, qld_out and qld_llrmap passed on RTL
                                                           that has not changed since
    20   qld_cnu is laid out at MAX_ROWS 4                 qld_cnu is 72,424 cells at the layout build (MAX_ROWS 8, synthesis
@@ -160,6 +165,12 @@ names the make target that measured it.
                                                           such passes. Forming both from the same age would change
                                                           qld_sched, and was not done, so the synthesis and layout figures
                                                           stay those of this RTL (found by the unit-sched bench)
+   25   syn/report.py is about 290 lines                  It reads the flow's own reports and fails on a missing report,
+                                                          figure or line, and it also sums the RAM bits of a context from
+                                                          the slang syntax tree, writes the make pnr summary and the table
+                                                          of paths to and from the named scheduler registers. Cut from about
+                                                          450 lines, it is still longer than the thin scripts of the rest of
+                                                          the project
    ===  ================================================  ==================================================================
 
 2. Fair Share

@@ -238,7 +238,8 @@ followed changed qld_sched (with qld_admit and qld_share inside it),
 qld_intake and qld_seq. qld_sched was laid out again on commit 976d18b, which
 holds the rework, on a machine shared with other builds, and its worst setup
 path at WC (+67.1 ps) runs from sched_cfg_i into the token bucket level of
-qld_share. The row of qld_intake is of the tree before the rework, and so are
+qld_share. qld_sched and qld_ctxmem were run again on commit 2f2e486, the
+present RTL. The row of qld_intake is of the tree before the rework, and so are
 the logic of the qld_seq run and the rows of 76325d2. 76325d2
 adds the hold margin of section 2 to syn/config.mk, and 07eeaed lays out
 qld_seq at 40% and qld_cnu at build layout_rows4. make pnr as a whole has not
@@ -253,8 +254,9 @@ after detailed route with extracted parasitics.
    qld_cnu     afaaa2a  Global route    -            -    -         -        -         -
    qld_vnu     afaaa2a  Passed          30,455       0    +418.2    +38.0    +995.8    +28.4
    qld_sched   976d18b  Passed          22,551       0    +67.1     +28.3    +672.9    +31.1
+   qld_sched   2f2e486  Global route    -            -    -         -        -         -
    qld_intake  4da5fa0  Passed          15,994       0    +291.4    +20.2    +736.6    +25.0
-   qld_ctxmem  040c81e  Detailed route  -            -    -         -        -         -
+   qld_ctxmem  2f2e486  Detailed route  -            -    -         -        -         -
    qld_perm    4da5fa0  Passed          10,888       0    +976.5    +0.5     +1276.6   +12.1
    qld_seq     afaaa2a  Passed          11,257       0    +360.1    +41.2    +633.6    +28.3
    qld_out     76325d2  Passed          3,234        0    +975.9    +43.6    +1287.2   +36.9
@@ -269,9 +271,17 @@ fields that they do not use. qld_vnu and qld_seq passed. The qld_cnu run was
 stopped after global route, because its detailed route needed more memory
 than was free beside the detailed route of qld_vnu, and its row gives the
 step it reached. Its global route gave +288.0 ps setup and +30.0 ps hold
-slack at WC on global-route parasitics, with 271 hold buffers. The run of
-040c81e (qld_ctxmem) did not finish in the time available, and its row gives
-the step that was running when the table was recorded. Table 7 gives the
+slack at WC on global-route parasitics, with 271 hold buffers. The runs of
+qld_sched and qld_ctxmem on 2f2e486 shared the machine with the full-size
+synthesis of section 3.1 and were stopped for memory, and their rows give the
+step they reached. qld_sched went through global route with 30 hold buffers
+and +18.3 ps setup and +30.3 ps hold slack at WC on global-route parasitics,
+and was stopped at the start of detailed route so that the synthesis kept
+its memory. qld_ctxmem went through global route with 618 hold buffers and
+the same +548.9 ps setup and +30.3 ps hold slack as on 040c81e, and its
+detailed route ran for 1 h 54 min. It left 3,895 violations after the first
+pass of detailed route and 430 after the second, and was stopped in the third
+at 9.1 GB, when the free memory of the machine fell below 2 GB. Table 7 gives the
 cells after synthesis, the run time and the peak memory of every row of Table
 6. The run time of a finished layout is summed over the step logs, and the
 peak is the largest of any step. For the rows of 4da5fa0 and 76325d2 the run
@@ -289,8 +299,11 @@ and from the log of the running step.
                                min
    qld_vnu     28,639  none    2 h 33 min        9.7 GB
    qld_sched   19,280  none    1 h 54 min        6.7 GB
+   qld_sched   24,943  none    Stopped at 1 h 2  1.0 GB so far
+                               min
    qld_intake  13,181  none    34 min            5.3 GB
-   qld_ctxmem  21,043  21      Over 2 h 20 min   1.0 GB so far
+   qld_ctxmem  21,043  21      Stopped at 2 h    9.1 GB so far
+                               42 min
    qld_perm     8,041  none    42 min            3.8 GB
    qld_seq      7,882  18      2 h 3 min         6.9 GB
    qld_out      2,575  none    9 min             1.8 GB
