@@ -200,13 +200,13 @@ before 0dcc748 and were not run again on it.
         context
    10   make pnr-UNIT at the layout build (Z = 16, MAX_ROWS = 8): qld_vnu and qld_seq pass on RTL equal
         to the present tree's, qld_perm, qld_out and qld_llrmap on RTL unchanged since their runs, and
-        qld_sched and qld_intake passed on the trees before the fair-share rework. qld_cnu (at MAX_ROWS
-        4) reached global route and qld_ctxmem detailed route, and neither has finished, so make pnr has
-        not passed (known issues, item 19). make synth-layout on commit 976d18b, before the fair-share
-        rework: 182,958 cells and +410.7 ps setup at WC before placement, and make gls-top and make gls
-        passed on its netlist. lint-layout, elab-layout, top-layout, lint-layout_rows4 and
-        top-layout-rows4 passed (make lint elab test). make synth ran at full size only on the tree
-        before the scheduler rework (known issues, item 13)
+        qld_intake passed on the tree before the scheduler rework. On the present RTL qld_sched reached
+        global route (+18.3 ps setup) and qld_ctxmem detailed route, qld_cnu (at MAX_ROWS 4) reached
+        global route, and none of the three finished, so make pnr has not passed (known issues, item
+        19). make synth-layout on commit 976d18b, before the fair-share rework: 182,958 cells and +410.7
+        ps setup at WC before placement, and make gls-top and make gls passed on its netlist.
+        lint-layout, elab-layout, top-layout, lint-layout_rows4 and top-layout-rows4 passed (make lint
+        elab test)
    11   Passed (make test)
    12   Passed (make test)
    13   Passed (make test). top-chase-pause issued 97.0% over the pause when its figure was last

@@ -209,7 +209,7 @@ requirements' figures.
 | Layout build synthesis at 450 MHz, before placement | 182,958 cells, 29,909 flops, 60 macros, worst WC setup slack +410.7 ps | no negative slack | make synth-layout |
 | Gate-level top-level test, layout build netlist in Icarus | seven hard and soft jobs equal to the model in every output beat and status field, 1,091 cycles, every control output known | one top-level test passes | make gls-top |
 | Gate-level reset from X, layout build netlist in Icarus | every control output known for 2,000 cycles | every control output known | make gls |
-| Unit layouts at the layout build | qld_vnu (+418.2 ps setup at WC, +28.4 ps hold at BC) and qld_seq (+360.1 ps, +28.3 ps, with its code tables in 18 fakeram7_128x64) pass on the present RTL, as do qld_perm, qld_out and qld_llrmap, whose RTL has not changed since their runs. qld_sched and qld_intake passed on the trees before the fair-share rework. qld_cnu (at MAX_ROWS 4) reached global route (+288.0 ps setup) and qld_ctxmem detailed route, neither finished (known issue 19) | every net routed, no router DRC violation, no negative slack at WC and BC | make pnr-UNIT (doc/synthesis.rst, section 3.3) |
+| Unit layouts at the layout build | qld_vnu (+418.2 ps setup at WC, +28.4 ps hold at BC) and qld_seq (+360.1 ps, +28.3 ps, with its code tables in 18 fakeram7_128x64) pass on the present RTL, as do qld_perm, qld_out and qld_llrmap, whose RTL has not changed since their runs. qld_intake passed on the tree before the scheduler rework. On the present RTL qld_sched reached global route (+18.3 ps setup, +30.3 ps hold), qld_ctxmem detailed route (430 violations left after its second pass) and qld_cnu at MAX_ROWS 4 global route (+288.0 ps setup), each stopped for memory (missed, known issue 19) | every net routed, no router DRC violation, no negative slack at WC and BC | make pnr-UNIT (doc/synthesis.rst, section 3.3) |
 
 make pnr lays out the block unit by unit at the layout build (Z = 16, two
 contexts, MAX_ROWS = 8), because the whole block is about 180,000 cells at
