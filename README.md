@@ -178,7 +178,8 @@ outside CI because of their length:
 ## Measured Results
 
 Each figure below names the make target that measured it. Targets are the
-requirements' figures.
+requirements' figures. Every make target-* of the table was run on the present
+RTL, and the share figures of the Z = 64 builds come from make test.
 
 | Figure | Result | Target | Measured by |
 |---|---|---|---|
