@@ -80,17 +80,18 @@ names the make target that measured it.
                                                           circulant limits
    12   An APB read of the table of an enabled code slot  The sequencer grants table access only between slot fetches
         can wait up to one pass (about 297 cycles)
-   13   make synth is of the tree before the scheduler    make synth at full size ran only on the tree before the scheduler
-        rework, and the reworked qld_sched fails setup    rework (commit 4da5fa0, 3,087,145 cells, +455.8 ps), because it
-        at the default build                              takes about three hours and 10.8 GB, with ABC mapping the whole
-                                                          block as one network on one core, and it was not run again. make
-                                                          synth-sched on the present RTL fails setup by 56.6 ps at WC before
-                                                          placement on 17 endpoints of the token-bucket level, on a path
-                                                          from sched_cfg_i (BUCKET_RATE) through the refill, cap, debit and
-                                                          debt floor in one cycle (synthesis results, section 3.5). The one
-                                                          fix made so far was to the summed bulk weight of admission (-446.3
-                                                          ps, now a balanced tree). Registering BUCKET_RATE and the cap in
-                                                          qld_share would take the port budget off the bucket path
+   13   make synth at full size has not finished on the   make synth at full size ran to the end only on the tree before the
+        present RTL                                       scheduler rework (commit 4da5fa0, 3,087,145 cells, +455.8 ps at WC
+                                                          before placement). It takes three hours or more and about 11 GB,
+                                                          with ABC mapping the whole block as one network on one core. A run
+                                                          on the present RTL (commit 2f2e486) was still in ABC after three
+                                                          hours on the shared machine and was stopped, so no figure of it is
+                                                          recorded. make synth-sched on the present RTL meets 450 MHz at WC
+                                                          before placement with +72.1 ps, after BUCKET_RATE and BUCKET_DEPTH
+                                                          were registered beside the token bucket (synthesis results,
+                                                          section 3.5), and make synth now also reports the worst paths to
+                                                          and from the owed matrix, the pass pick, the bucket debt and level
+                                                          and the admission key
    14   make elab runs at the layout and z64 builds in    make elab-default spends about nine minutes in Yosys on qld_cnu at
         CI                                                Z = 256, so the default build is checked by make elab-default
                                                           outside CI

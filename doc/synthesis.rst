@@ -139,7 +139,13 @@ detailed route changed those short paths after the last repair.
 -------------
 
 The figures of Table 3 were measured by make synth on the tree at commit
-4da5fa0, before the fair-share rework of the scheduler. They are taken before placement, with
+4da5fa0, before the fair-share rework of the scheduler. make synth was started
+on commit 2f2e486, the present RTL, on cores shared with two unit layouts and
+make test. Yosys reached its ABC mapping after 2 h 32 min and was still in it
+3 h 22 min after the start, when the run was stopped, so it gave no figure.
+Its timing step now also writes the worst path to and from the owed matrix,
+the pass pick, the bucket debt and level and the admission key, as Table 12
+gives for qld_sched alone. They are taken before placement, with
 ideal clocks and no wire parasitics, so the slack is optimistic. Hold is not
 judged before clock tree synthesis. The last column gives the earlier run on
 commit e865692, which held every unit before the fair-share scheduler, any-row
@@ -542,6 +548,24 @@ change to their logic, which shows how much the mapping of this module varies
 with the rest of it. The runs took 9 to 35 minutes on the loaded machine (14
 minutes and 694 MB for 2f2e486). The credit per issued slot and the admission
 tiers add about 18,000 cells and 2,000 flops to qld_sched.
+
+Table 12 gives the worst setup path at WC into and out of the named registers
+of qld_sched in the run of 2f2e486, as make synth-sched reports them. The
+timing was run again on the same synthesis result with the present timing
+script. Every path into the pass pick starts at pass_result_i, whose port
+budget takes 30% of the period.
+
+.. table:: Table 12. Named registers of qld_sched at WC (make synth-sched, 2f2e486)
+
+   =============  ==========================================  ========  ==========================================  ========
+   Registers      Worst path in, from                         Slack     Worst path out, to                          Slack
+   =============  ==========================================  ========  ==========================================  ========
+   Owed matrix    code_cfg_i                                  +844.9    at_cap_q                                    +1179.0
+   Pass pick      pass_result_i                               +394.5    pass_cmd_o (port)                           +1452.8
+   Bucket debt    slot_i                                      +528.4    the bucket level                            +1104.2
+   Bucket level   rate_q (the registered BUCKET_RATE)         +650.8    the bucket level                            +656.4
+   Admission key  sched_cfg_i                                 +1266.3   admit_tbl_o (port)                          +833.4
+   =============  ==========================================  ========  ==========================================  ========
 
 qld_ctxmem holds the RAMs of one context. make synth-ctxmem maps them into 80
 fakeram7_128x64 and one fakeram7_256x256, which is 720,896 macro bits per

@@ -10,11 +10,11 @@ with a latency class that has a reserved context and a token bucket. A C++
 reference model matches the RTL bit for bit.
 
 This tree is the candidate for release 1.0, with the final fair-share
-scheduler. It holds every feature of the requirements, but the layouts of
-qld_cnu and qld_ctxmem have not finished, the full-size synthesis has not been
-run on the final RTL, and the scheduler fails setup at the default build before
-placement, so release 1.0 is not yet declared. The targets it misses and every
-other open item are listed in doc/known_issues.rst.
+scheduler. It holds every feature of the requirements, and every target was
+measured on its RTL, but the full-size synthesis of this RTL has not finished
+and the layouts of qld_cnu and qld_ctxmem have not finished, so release 1.0 is
+not yet declared. The targets it misses and every other open item are listed
+in doc/known_issues.rst.
 
 ## Block Diagram
 
@@ -204,7 +204,7 @@ RTL, and the share figures of the Z = 64 builds come from make test.
 | Code coverage per unit, CI test list | 100% of lines in every unit, 100% of branches in every unit but qld_admit (56 of 57, 98.2%), every functional cover point hit, on the RTL of the present tree | 90% of lines and of branches in every unit | make coverage (doc/verification.rst, section 6) |
 | Mutants, 30 one-line RTL faults | 21 killed, 7 proved equivalent, 2 waived (reasons in doc/mutants.rst), none surviving | every row killed or proved equivalent, at most two waived | make mutants, make mutants-ci (doc/mutants.rst) |
 | CI run on a fresh clone | passed on a fresh clone with an empty HOME, pinned to two cores of a shared machine, in 2,535 s: make lint elab 69 s, make test 1,682 s (78 tests passed, 4 known failures), make mutants-ci 679 s (21 rows killed, 7 proofs from the record), make formal-ci 104 s, 4,960 CPU seconds in all | under an hour on two cores | bash .ci/run (doc/verification.rst, section 6.4) |
-| Full-size synthesis at 450 MHz, before placement, tree before the scheduler rework | 3,087,145 cells, 376,703 flops, 374 macros, worst WC setup slack +455.8 ps | no negative slack | make synth (doc/synthesis.rst) |
+| Full-size synthesis at 450 MHz, before placement, tree before the scheduler rework | 3,087,145 cells, 376,703 flops, 374 macros, worst WC setup slack +455.8 ps. A run on the present RTL did not finish (known issue 13) | no negative slack | make synth (doc/synthesis.rst) |
 | qld_sched alone at the default build, before placement | 71,470 cells, 7,771 flops, worst WC setup slack +72.1 ps (pass_result_i to at_cap_q), with BUCKET_RATE and BUCKET_DEPTH registered beside the token bucket | no negative slack | make synth-sched (doc/synthesis.rst, section 3.5) |
 | RAM per context | 472,064 logical bits, 720,896 in macros | about 455 Kbit | make synth |
 | Layout build synthesis at 450 MHz, before placement | 182,958 cells, 29,909 flops, 60 macros, worst WC setup slack +410.7 ps | no negative slack | make synth-layout |
