@@ -509,6 +509,7 @@ class Bench {
   void bucket_step();
   void check_bucket_level(const ApbResult& result);
   int latency_debt() const;
+  bool latency_holds_context() const;
   void report_bucket();
 
   // scheduling trace and directed latency cases

@@ -22,6 +22,13 @@ int Bench::latency_debt() const {
   return debt;
 }
 
+bool Bench::latency_holds_context() const {
+  for (int c = 0; c < build_.num_ctx; ++c) {
+    if (ctx_job_[c] >= 0 && jobs_[ctx_job_[c]].latency) return true;
+  }
+  return false;
+}
+
 // A read returns the level of its decode cycle, and a write holds from the
 // cycle in which pready_o is high, so the depth as last written is in force at
 // every read. The first read after a depth write must find the bucket filled,
@@ -99,11 +106,7 @@ void Bench::bucket_step() {
   }
   const Options::BucketChange change = options_.bucket_changes[next_bucket_change_];
   if (cycle_ - traffic_start_ < change.cycle) return;
-  bool latency_busy = false;
-  for (int c = 0; c < build_.num_ctx; ++c) {
-    latency_busy = latency_busy || (ctx_job_[c] >= 0 && jobs_[ctx_job_[c]].latency);
-  }
-  if (change.with_latency && !latency_busy) return;
+  if (change.with_latency && !latency_holds_context()) return;
   ++next_bucket_change_;
 
   // A latency job released on a pass of tokens must still find one at its
@@ -133,10 +136,8 @@ void Bench::bucket_step() {
     }
     BucketSpan& written = bucket_spans_[index];
     if (written.written != 0) return;
-    written.written = result.cycle;
-    for (int c = 0; c < build_.num_ctx; ++c) {
-      written.latency_busy = written.latency_busy || (ctx_job_[c] >= 0 && jobs_[ctx_job_[c]].latency);
-    }
+    written.written      = result.cycle;
+    written.latency_busy = latency_holds_context();
     std::printf("qld_sim: cycle %llu: bucket rewritten, rate %d/256 (was %d), depth %d%s, %s\n",
                 static_cast<unsigned long long>(result.cycle), written.rate, written.old_rate,
                 written.depth, written.depth_written ? "" : " (kept)",
