@@ -25,6 +25,7 @@ include dv/formal/formal.mk
 include model/model.mk
 include dv/tb/tb.mk
 include syn/synth.mk
+include dv/unit/unit.mk
 include $(sort $(wildcard dv/unit/*/unit.mk))
 include dv/mutants/mutants.mk
 include dv/cover/cover.mk

@@ -8,17 +8,10 @@ CNU_MAIN := dv/unit/cnu/tb_cnu.cpp
 
 UNIT_TESTS += unit-cnu
 
-# A unit build reads only part of the shared package, and its field named queue
-# is linted with the top level
-CNU_WAIVERS ?= -Wno-UNUSEDPARAM -Wno-SYMRSVDWORD
-
 .PHONY: unit-cnu
 
-$(CNU_DIR)/Vtb_cnu: $(CNU_SRC) $(CNU_MAIN) dv/unit/cnu/unit.mk
-	@mkdir -p $(CNU_DIR)
-	$(VERILATOR) $(COVER_VFLAGS) --cc --exe --build --timing --timescale 1ns/1ps --assert -Wall $(CNU_WAIVERS) \
-	  --x-assign unique --x-initial unique --unroll-count 4 -Irtl --top-module tb_cnu --Mdir $(CNU_DIR) \
-	  -o Vtb_cnu -j $(JOBS) $(CNU_SRC) $(abspath $(CNU_MAIN))
+$(CNU_DIR)/Vtb_cnu: $(CNU_SRC) $(CNU_MAIN) rtl/qld_assert.svh dv/unit/cnu/unit.mk dv/unit/unit.mk
+	$(call unit_verilate,tb_cnu,$(CNU_DIR),--cc --exe --build --unroll-count 4,$(CNU_SRC) $(abspath $(CNU_MAIN)))
 
 unit-cnu: $(CNU_DIR)/Vtb_cnu
 	$(CNU_DIR)/Vtb_cnu +verilator+rand+reset+2 $(call cover_file,unit-cnu)
