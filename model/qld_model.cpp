@@ -606,6 +606,38 @@ std::array<double, 8> region_llr(double rber, int sense) {
   return llr;
 }
 
+// -----------------------------------------------------------------------------
+// Seeded frames
+// -----------------------------------------------------------------------------
+namespace {
+
+uint64_t frame_seed(uint64_t seed, uint64_t frame) {
+  uint64_t mixed = seed * 0x9E3779B97F4A7C15ull ^ (frame + 0x632BE59BD9B4E019ull);
+  mixed = (mixed ^ (mixed >> 30)) * 0xBF58476D1CE4E5B9ull;
+  mixed = (mixed ^ (mixed >> 27)) * 0x94D049BB133111EBull;
+  return mixed ^ (mixed >> 31);
+}
+
+}  // namespace
+
+// Hard frames keep the binary symmetric channel, so earlier hard sweeps repeat
+void make_frame(const Code& code, const Encoder& encoder, uint64_t seed, long index, double rber, int sense,
+                Frame& frame) {
+  Rng rng(frame_seed(seed, static_cast<uint64_t>(index)));
+  std::vector<uint8_t> info(code.k());
+  uint64_t word = 0;
+  for (size_t i = 0; i < info.size(); ++i) {
+    if ((i & 63) == 0) word = rng.next();
+    info[i] = static_cast<uint8_t>((word >> (i & 63)) & 1);
+  }
+  frame.codeword = encoder.encode(info);
+  if (sense == SENSE_HARD) {
+    frame.sense = hard_read(code, frame.codeword, rber, rng);
+  } else {
+    frame.sense = soft_read(code, frame.codeword, rber, sense, rng);
+  }
+}
+
 std::vector<int> map_llr(const DecodeConfig& config, const SenseFrame& frame) {
   for (int e = 0; e < 8; ++e) {
     const int entry = config.llr_table[e];

@@ -108,6 +108,17 @@ SenseFrame soft_read(const Code& code, const std::vector<uint8_t>& codeword,
 // mode. Indices the mode never produces hold 0.
 std::array<double, 8> region_llr(double rber, int sense);
 
+// A frame of a seeded run: random data, encoded and read through the channel
+// of the sense mode. Each frame index draws from its own stream, so a frame is
+// the same whatever the thread count or the process that makes it.
+struct Frame {
+  std::vector<uint8_t> codeword;
+  SenseFrame sense;
+};
+
+void make_frame(const Code& code, const Encoder& encoder, uint64_t seed, long index, double rber,
+                int sense, Frame& frame);
+
 // -----------------------------------------------------------------------------
 // Decoding
 // -----------------------------------------------------------------------------

@@ -27,12 +27,17 @@ namespace {
 using qld::Code;
 using qld::DecodeConfig;
 using qld::DecodeResult;
+using qld::Frame;
+using qld::kSenseNames;
+using qld::make_frame;
+using qld::option_value;
 using qld::parse_long;
+using qld::parse_rate;
+using qld::parse_sense;
 using qld::UsageError;
 
 constexpr double kTargetFer = 1e-2;
 constexpr std::array<int, 8> kSoftTable{{1, 2, 4, 7, -1, -2, -4, -7}};
-const char* const kSenseNames[] = {"hard", "soft1", "soft2", "soft3"};
 
 std::string usage() {
   const DecodeConfig defaults;
@@ -100,18 +105,6 @@ struct Options {
   int latency_queue = -1;
 };
 
-double parse_rate(const std::string& text) {
-  size_t used = 0;
-  double value = 0.0;
-  try {
-    value = std::stod(text, &used);
-  } catch (const std::exception&) {
-    throw UsageError("--rber: bad number '" + text + "'");
-  }
-  if (used != text.size() || !(value >= 0.0 && value < 0.5)) throw UsageError("--rber must lie in 0 to 0.5");
-  return value;
-}
-
 // SENSE:RBER:CAP:QUEUE, for example soft2:3e-2:8:1
 VectorJob parse_job(const std::string& text) {
   std::vector<std::string> fields;
@@ -141,23 +134,12 @@ Options parse_options(int argc, char** argv) {
 
   for (int i = 2; i < argc; ++i) {
     std::string option = argv[i];
-    std::string value;
-    const size_t equals = option.find('=');
-    if (equals != std::string::npos) {
-      value = option.substr(equals + 1);
-      option = option.substr(0, equals);
-    } else if (i + 1 < argc) {
-      value = argv[++i];
-    } else {
-      throw UsageError(option + " needs a value");
-    }
+    const std::string value = option_value(option, argc, argv, i);
 
     if (option == "--code") {
       options.code = value;
     } else if (option == "--sense") {
-      const auto name = std::find(std::begin(kSenseNames), std::end(kSenseNames), value);
-      if (name == std::end(kSenseNames)) throw UsageError("--sense takes hard, soft1, soft2 or soft3");
-      options.sense = static_cast<int>(name - std::begin(kSenseNames));
+      options.sense = parse_sense(value);
     } else if (option == "--rber") {
       const size_t colon = value.find(':');
       options.have_rber = true;
@@ -238,38 +220,6 @@ Options parse_options(int argc, char** argv) {
 // -----------------------------------------------------------------------------
 // Frames
 // -----------------------------------------------------------------------------
-// Every frame draws its data and its channel from its own stream, so a frame
-// is the same whatever the thread count or the process that makes it.
-uint64_t frame_seed(uint64_t seed, uint64_t frame) {
-  uint64_t mixed = seed * 0x9E3779B97F4A7C15ull ^ (frame + 0x632BE59BD9B4E019ull);
-  mixed = (mixed ^ (mixed >> 30)) * 0xBF58476D1CE4E5B9ull;
-  mixed = (mixed ^ (mixed >> 27)) * 0x94D049BB133111EBull;
-  return mixed ^ (mixed >> 31);
-}
-
-struct Frame {
-  std::vector<uint8_t> codeword;
-  qld::SenseFrame sense;
-};
-
-// Hard frames keep the binary symmetric channel, so earlier hard sweeps repeat
-void make_frame(const Code& code, const qld::Encoder& encoder, uint64_t seed, long index, double rber, int sense,
-                Frame& frame) {
-  qld::Rng rng(frame_seed(seed, static_cast<uint64_t>(index)));
-  std::vector<uint8_t> info(code.k());
-  uint64_t word = 0;
-  for (size_t i = 0; i < info.size(); ++i) {
-    if ((i & 63) == 0) word = rng.next();
-    info[i] = static_cast<uint8_t>((word >> (i & 63)) & 1);
-  }
-  frame.codeword = encoder.encode(info);
-  if (sense == qld::SENSE_HARD) {
-    frame.sense = qld::hard_read(code, frame.codeword, rber, rng);
-  } else {
-    frame.sense = qld::soft_read(code, frame.codeword, rber, sense, rng);
-  }
-}
-
 // One byte a bit: the table index in bits 2:0 and the codeword bit in bit 3
 void frame_bytes(const Frame& frame, std::vector<uint8_t>& bytes) {
   const size_t n = frame.codeword.size();

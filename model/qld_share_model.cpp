@@ -41,7 +41,6 @@ constexpr double kTarget    = 0.10;
 
 constexpr std::array<int, 8> kHardTable{{4, 3, 2, 1, -4, -3, -2, -1}};
 constexpr std::array<int, 8> kSoftTable{{1, 2, 4, 7, -1, -2, -4, -7}};
-const char* const kSenseNames[] = {"hard", "soft1", "soft2", "soft3"};
 const char* const kDisplacedNames[] = {"ended", "owed", "limit", "ended-owed"};
 
 // -----------------------------------------------------------------------------
@@ -194,12 +193,6 @@ bool parse_switch(const std::string& option, const std::string& text) {
   throw UsageError(option + " takes on or off");
 }
 
-int parse_sense(const std::string& text) {
-  const auto name = std::find(std::begin(kSenseNames), std::end(kSenseNames), text);
-  if (name == std::end(kSenseNames)) throw UsageError("--sense takes hard, soft1, soft2 or soft3");
-  return static_cast<int>(name - std::begin(kSenseNames));
-}
-
 struct Options {
   std::vector<std::string> scenarios;
   std::vector<std::pair<std::string, std::string>> overrides;
@@ -261,7 +254,6 @@ Options parse_options(int argc, char** argv) {
   Options options;
   for (int i = 2; i < argc; ++i) {
     std::string option = argv[i];
-    std::string value;
     if (option == "--verbose") {
       options.verbose = true;
       continue;
@@ -274,15 +266,7 @@ Options parse_options(int argc, char** argv) {
       options.trace = true;
       continue;
     }
-    const size_t equals = option.find('=');
-    if (equals != std::string::npos) {
-      value = option.substr(equals + 1);
-      option = option.substr(0, equals);
-    } else if (i + 1 < argc) {
-      value = argv[++i];
-    } else {
-      throw UsageError(option + " needs a value");
-    }
+    const std::string value = option_value(option, argc, argv, i);
 
     Rules& r = options.rules;
     if (option == "--scenario") {
@@ -369,13 +353,7 @@ void apply_overrides(Scenario& s, const Options& options) {
     } else if (option == "--slots") {
       s.slots = static_cast<int>(parse_long(option, value, 1, 296));
     } else if (option == "--rber") {
-      size_t used = 0;
-      try {
-        s.rber = std::stod(value, &used);
-      } catch (const std::exception&) {
-        used = 0;
-      }
-      if (used != value.size() || !(s.rber >= 0.0 && s.rber < 0.5)) throw UsageError("--rber must lie in 0 to 0.5");
+      s.rber = parse_rate(value);
     } else if (option == "--sense") {
       s.sense.clear();
       std::stringstream list(value);
@@ -421,13 +399,6 @@ struct JobLength {
   bool corrected;
 };
 
-uint64_t frame_seed(uint64_t seed, uint64_t frame) {
-  uint64_t mixed = seed * 0x9E3779B97F4A7C15ull ^ (frame + 0x632BE59BD9B4E019ull);
-  mixed = (mixed ^ (mixed >> 30)) * 0xBF58476D1CE4E5B9ull;
-  mixed = (mixed ^ (mixed >> 27)) * 0x94D049BB133111EBull;
-  return mixed ^ (mixed >> 31);
-}
-
 // Frames of one sense mode, RBER and cap. Frame i of a pool is the same in
 // every run, so a cached pool only grows.
 class LengthPool {
@@ -460,17 +431,9 @@ class LengthPool {
     auto worker = [&](int id) {
       try {
         for (size_t index = next++; index < count; index = next++) {
-          Rng rng(frame_seed(seed_, index));
-          std::vector<uint8_t> info(code_.k());
-          uint64_t word = 0;
-          for (size_t i = 0; i < info.size(); ++i) {
-            if ((i & 63) == 0) word = rng.next();
-            info[i] = static_cast<uint8_t>((word >> (i & 63)) & 1);
-          }
-          const std::vector<uint8_t> codeword = encoder.encode(info);
-          const SenseFrame frame = sense_ == SENSE_HARD ? hard_read(code_, codeword, rber_, rng)
-                                                        : soft_read(code_, codeword, rber_, sense_, rng);
-          const DecodeResult result = decode(code_, config, map_llr(config, frame));
+          Frame frame;
+          make_frame(code_, encoder, seed_, static_cast<long>(index), rber_, sense_, frame);
+          const DecodeResult result = decode(code_, config, map_llr(config, frame.sense));
           lengths_[index] = {result.iterations + 1, result.result == RES_CORRECTED};
         }
       } catch (const std::exception& error) {
@@ -615,6 +578,8 @@ class Model {
   void decide(long t);
   void output(long t);
   void input(long t);
+  template <typename Eligible>
+  int segment_pick(int last, Eligible eligible) const;
   void credit(long t);
   void measure(long t);
   void account(long t);
@@ -975,6 +940,20 @@ void Model::decide(long t) {
 // -----------------------------------------------------------------------------
 // Both streams move one beat a cycle in segments of up to 16 beats, latency
 // class first at segment boundaries, others in turn.
+template <typename Eligible>
+int Model::segment_pick(int last, Eligible eligible) const {
+  int pick = -1;
+  for (int step = 1; step <= s_.contexts; ++step) {
+    const int c = (last + step) % s_.contexts;
+    if (!eligible(c)) continue;
+    if (pick < 0 || (queues_[jobs_[contexts_[c].job].queue].latency &&
+                     !queues_[jobs_[contexts_[pick].job].queue].latency)) {
+      pick = c;
+    }
+  }
+  return pick;
+}
+
 void Model::output(long t) {
   auto eligible = [&](int c) {
     const Context& ctx = contexts_[c];
@@ -983,14 +962,7 @@ void Model::output(long t) {
     return queue.jobs[queue.completed] == ctx.job;
   };
   if (out_seg_ < 0) {
-    for (int step = 1; step <= s_.contexts; ++step) {
-      const int c = (out_rr_ + step) % s_.contexts;
-      if (!eligible(c)) continue;
-      if (out_seg_ < 0 || (queues_[jobs_[contexts_[c].job].queue].latency &&
-                           !queues_[jobs_[contexts_[out_seg_].job].queue].latency)) {
-        out_seg_ = c;
-      }
-    }
+    out_seg_ = segment_pick(out_rr_, eligible);
     if (out_seg_ < 0) return;
     out_seg_beats_ = 0;
     out_rr_ = out_seg_;
@@ -1017,14 +989,7 @@ void Model::input(long t) {
     return ctx.state == CTX_LOADING && ctx.beats_left > 0 && t >= ctx.load_start;
   };
   if (in_seg_ < 0) {
-    for (int step = 1; step <= s_.contexts; ++step) {
-      const int c = (in_rr_ + step) % s_.contexts;
-      if (!eligible(c)) continue;
-      if (in_seg_ < 0 || (queues_[jobs_[contexts_[c].job].queue].latency &&
-                          !queues_[jobs_[contexts_[in_seg_].job].queue].latency)) {
-        in_seg_ = c;
-      }
-    }
+    in_seg_ = segment_pick(in_rr_, eligible);
     if (in_seg_ < 0) return;
     in_seg_beats_ = 0;
     in_rr_ = in_seg_;

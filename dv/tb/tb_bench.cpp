@@ -115,6 +115,16 @@ void Bench::reset() {
   top_->m_axis_tready_i = 0;
   top_->eval();
 
+  pulse_reset();
+
+  // a stray beat held across the reset is dropped with it
+  if (beat_held_ && seg_stray_) strays_.pop_front();
+  beat_held_ = false;
+  seg_stray_ = false;
+}
+
+// Reset pulse and the state it clears
+void Bench::pulse_reset() {
   top_->rst_ni = 0;
   in_reset_    = true;
   top_->eval();
@@ -126,11 +136,6 @@ void Bench::reset() {
   err_expect_  = 0;
   queue_enabled_.fill(false);
   configured_  = false;
-
-  // a stray beat held across the reset is dropped with it
-  if (beat_held_ && seg_stray_) strays_.pop_front();
-  beat_held_ = false;
-  seg_stray_ = false;
 }
 
 // Every job not yet complete is lost without a status. Firmware programs the
@@ -204,19 +209,9 @@ void Bench::reset_in_traffic() {
   std::printf("qld_sim: reset at cycle %llu, %d jobs lost and submitted again\n",
               static_cast<unsigned long long>(cycle_), lost);
 
-  top_->rst_ni = 0;
-  in_reset_    = true;
-  top_->eval();
-  check_reset_outputs();
-  for (int i = 0; i < RESET_CYCLES && !stopped(); ++i) tick();
-  top_->rst_ni = 1;
-  in_reset_    = false;
-  stray_sent_  = 0;
-  err_expect_  = 0;
-  queue_enabled_.fill(false);
-  configured_  = false;
+  pulse_reset();
   if (options_.stale_after_reset > 0) present_phantom();
-  traffic_     = !(options_.reg_checks || options_.periphery);
+  traffic_ = !(options_.reg_checks || options_.periphery);
   if (!stopped()) program();
   traffic_         = true;
   last_completion_ = cycle_;

@@ -438,6 +438,7 @@ class Bench {
   void check_model(Job& job);
   void reset();
   void reset_in_traffic();
+  void pulse_reset();
   bool program();
   void check_registers_at_reset();
   void check_registers_after_program();

@@ -130,45 +130,45 @@ void Bench::bucket_step() {
   const size_t index = bucket_spans_.size();
   bucket_spans_.push_back(span);
 
-  auto first_write = [this, index](const ApbResult& result, const char* name) {
-    if (result.error || result.waits != 0) {
-      fail(nullptr, std::string(name) + " write failed during traffic");
-    }
-    BucketSpan& written = bucket_spans_[index];
-    if (written.written != 0) return;
-    written.written      = result.cycle;
-    written.latency_busy = latency_holds_context();
-    std::printf("qld_sim: cycle %llu: bucket rewritten, rate %d/256 (was %d), depth %d%s, %s\n",
-                static_cast<unsigned long long>(result.cycle), written.rate, written.old_rate,
-                written.depth, written.depth_written ? "" : " (kept)",
-                written.latency_busy ? "a latency job holds a context" : "no latency job in flight");
+  // The first write to land stamps the span
+  auto write = [this, index](uint32_t addr, int value, const char* name,
+                             std::function<void(const ApbResult&)> then) {
+    BackgroundAccess access;
+    access.write = true;
+    access.addr  = addr;
+    access.data  = static_cast<uint32_t>(value);
+    access.done  = [this, index, name, then](const ApbResult& result) {
+      if (result.error || result.waits != 0) {
+        fail(nullptr, std::string(name) + " write failed during traffic");
+      }
+      BucketSpan& written = bucket_spans_[index];
+      if (written.written == 0) {
+        written.written      = result.cycle;
+        written.latency_busy = latency_holds_context();
+        std::printf("qld_sim: cycle %llu: bucket rewritten, rate %d/256 (was %d), depth %d%s, %s\n",
+                    static_cast<unsigned long long>(result.cycle), written.rate, written.old_rate,
+                    written.depth, written.depth_written ? "" : " (kept)",
+                    written.latency_busy ? "a latency job holds a context"
+                                         : "no latency job in flight");
+      }
+      then(result);
+    };
+    background_.push_back(std::move(access));
   };
 
   // writes, then the fill and the snapshot
   if (change.rate >= 0) {
-    BackgroundAccess write;
-    write.write = true;
-    write.addr  = REG_BUCKET_RATE;
-    write.data  = static_cast<uint32_t>(change.rate);
-    write.done  = [this, index, first_write](const ApbResult& result) {
-      first_write(result, "BUCKET_RATE");
+    write(REG_BUCKET_RATE, change.rate, "BUCKET_RATE", [this, index](const ApbResult& result) {
       bucket_spans_[index].rate_at = result.cycle;
       bucket_rate_now_             = bucket_spans_[index].rate;
-    };
-    background_.push_back(std::move(write));
+    });
   }
   if (change.depth >= 0) {
-    BackgroundAccess write;
-    write.write = true;
-    write.addr  = REG_BUCKET_DEPTH;
-    write.data  = static_cast<uint32_t>(change.depth);
-    write.done  = [this, index, first_write](const ApbResult& result) {
-      first_write(result, "BUCKET_DEPTH");
+    write(REG_BUCKET_DEPTH, change.depth, "BUCKET_DEPTH", [this, index](const ApbResult& result) {
       bucket_depth_now_ = bucket_spans_[index].depth;
       depth_written_at_ = result.cycle;
       fill_pending_     = true;
-    };
-    background_.push_back(std::move(write));
+    });
 
     BackgroundAccess read;
     read.addr = REG_BUCKET_LEVEL;
