@@ -61,7 +61,7 @@ $(foreach name,$(COV_NAMES),$(eval $(call top_rule,$(name))))
 TOP_TESTS    += $(addprefix top-,$(COV_NAMES))
 COV_TESTS    := $(filter-out unit-model,$(UNIT_TESTS)) $(TOP_TESTS)
 
-.PHONY: coverage cover-run cover-report
+.PHONY: coverage cover-run cover-report cover-admit
 
 # -----------------------------------------------------------------------------
 # Runs
@@ -85,17 +85,27 @@ cover-run:
 # Report
 # -----------------------------------------------------------------------------
 # The hierarchy and page keys are dropped before the merge, so the instances
-# of a module in every build and unit testbench count as one unit.
+# of a module in every build and unit testbench count as one unit. $(1) is the
+# folder, $(2) the data files, and the merge is written to $(1)/units.dat.
+define cov_units
+	verilator_coverage --write $(1)/all.dat $(2)
+	sed -e "s/\x01page\x02[^\x01']*//" -e "s/\x01h\x02[^\x01']*//" $(1)/all.dat > $(1)/flat.dat
+	verilator_coverage --write $(1)/units.dat $(1)/flat.dat
+endef
+
+# Line and branch points of data file $(2) as lcov records in folder $(1)
+define cov_info
+	verilator_coverage --filter-type line --write-info $(1)/line.raw.info $(2)
+	verilator_coverage --filter-type branch --write-info $(1)/branch.raw.info $(2)
+endef
+
 cover-report:
 	@missing=0; for test in $(COV_TESTS); do \
 	  test -s $(COV_OBJ)/data/$$test.dat || { echo "error: no coverage data from $$test"; missing=1; }; \
 	done; exit $$missing
-	verilator_coverage --write $(COV_OBJ)/all.dat $(wildcard $(COV_OBJ)/data/*.dat)
-	sed -e "s/\x01page\x02[^\x01']*//" -e "s/\x01h\x02[^\x01']*//" $(COV_OBJ)/all.dat > $(COV_OBJ)/flat.dat
-	verilator_coverage --write $(COV_OBJ)/units.dat $(COV_OBJ)/flat.dat
+	$(call cov_units,$(COV_OBJ),$(wildcard $(COV_OBJ)/data/*.dat))
 	awk -f dv/cover/exclude.awk $(COV_EXCLUDE) $(COV_OBJ)/units.dat > $(COV_OBJ)/kept.dat
-	verilator_coverage --filter-type line --write-info $(COV_OBJ)/line.raw.info $(COV_OBJ)/kept.dat
-	verilator_coverage --filter-type branch --write-info $(COV_OBJ)/branch.raw.info $(COV_OBJ)/kept.dat
+	$(call cov_info,$(COV_OBJ),$(COV_OBJ)/kept.dat)
 	$(COV_LCOV) --add-tracefile $(COV_OBJ)/line.raw.info -o $(COV_OBJ)/line.info
 	$(COV_LCOV) --add-tracefile $(COV_OBJ)/branch.raw.info -o $(COV_OBJ)/branch.info
 	rm -rf $(COV_OBJ)/annotate
@@ -104,3 +114,27 @@ cover-report:
 	@awk -v target=$(COV_TARGET) -v units="$(COV_UNITS)" -f dv/cover/table.awk \
 	  $(COV_MISSES) $(COV_OBJ)/line.info $(COV_OBJ)/branch.info \
 	  $(COV_OBJ)/annotate/qld_cover_*.sv
+
+# -----------------------------------------------------------------------------
+# qld_admit testbench alone
+# -----------------------------------------------------------------------------
+# unit-sched also builds the qld_sched testbench, which takes about half an
+# hour under coverage, so this target builds and runs the qld_admit testbench
+# alone. Its figures are not a merge with the other tests.
+ADMIT_COV    := $(COV_OBJ)/admit
+ADMIT_BIN    := $(COV_OBJ)/unit/sched/Vtb_admit
+
+cover-admit:
+	rm -rf $(ADMIT_COV) && mkdir -p $(ADMIT_COV)
+	$(MAKE) --no-print-directory COVER=1 OBJ=$(COV_OBJ) $(ADMIT_BIN)
+	$(ADMIT_BIN) +verilator+rand+reset+2 +verilator+quiet +verilator+coverage+file+$(ADMIT_COV)/unit-admit.dat \
+	  > $(ADMIT_COV)/run.log 2>&1 || { cat $(ADMIT_COV)/run.log; exit 1; }
+	grep '^admit: ' $(ADMIT_COV)/run.log
+	$(call cov_units,$(ADMIT_COV),$(ADMIT_COV)/unit-admit.dat)
+	$(call cov_info,$(ADMIT_COV),$(ADMIT_COV)/units.dat)
+	$(COV_LCOV) --extract $(ADMIT_COV)/line.raw.info '*/qld_admit.sv' -o $(ADMIT_COV)/line.info
+	$(COV_LCOV) --extract $(ADMIT_COV)/branch.raw.info '*/qld_admit.sv' -o $(ADMIT_COV)/branch.info
+	verilator_coverage --annotate-points --annotate-min 1 --annotate $(ADMIT_COV)/annotate $(ADMIT_COV)/units.dat \
+	  > /dev/null
+	lcov --summary $(ADMIT_COV)/line.info 2>&1 | grep -E 'lines\.+: [0-9]'
+	lcov --rc branch_coverage=1 --summary $(ADMIT_COV)/branch.info 2>&1 | grep -E 'branches\.+: [0-9]'

@@ -14,12 +14,13 @@ FILENAME ~ /known_misses/ {
   next
 }
 
-# lcov records, one per source file
+# lcov records, one per source file. The branch file also counts the lines of
+# its points, so lines are taken from the line file alone.
 /^SF:/ { source = substr($0, 4); sub(/.*\//, "", source); next }
-/^LF:/ { lines_found[source] = substr($0, 4); next }
-/^LH:/ { lines_hit[source] = substr($0, 4); next }
-/^BRF:/ { branches_found[source] = substr($0, 5); next }
-/^BRH:/ { branches_hit[source] = substr($0, 5); next }
+FILENAME ~ /line\.info$/ && /^LF:/ { lines_found[source] = substr($0, 4); next }
+FILENAME ~ /line\.info$/ && /^LH:/ { lines_hit[source] = substr($0, 4); next }
+FILENAME ~ /branch\.info$/ && /^BRF:/ { branches_found[source] = substr($0, 5); next }
+FILENAME ~ /branch\.info$/ && /^BRH:/ { branches_hit[source] = substr($0, 5); next }
 
 # Annotated cover points. A point whose condition spans several lines has its
 # count on the line where the condition starts, so the name waits for it.
@@ -54,6 +55,10 @@ END {
       printf "%-20s no coverage data\n", unit
       failed = 1
       continue
+    }
+    if (!(unit in branches_found)) {
+      branches_found[unit] = 0
+      branches_hit[unit] = 0
     }
     line_rate = percent(lines_hit[unit], lines_found[unit])
     branch_rate = percent(branches_hit[unit], branches_found[unit])

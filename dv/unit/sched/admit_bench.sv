@@ -58,6 +58,7 @@ module admit_bench
   logic       [     CTX_W-1:0]                 admit_ctx;
   logic       [     TBL_W-1:0]                 admit_tbl;
   logic                                        sreq_valid;
+  logic                                        sreq_ready;
   sense_req_t                                  sreq;
   logic                                        abort_valid;
   logic       [   QUEUE_W-1:0]                 abort_queue;
@@ -93,7 +94,7 @@ module admit_bench
       .admit_ctx_o     (admit_ctx),
       .admit_tbl_o     (admit_tbl),
       .sreq_valid_o    (sreq_valid),
-      .sreq_ready_i    (1'b1),
+      .sreq_ready_i    (sreq_ready),
       .sreq_o          (sreq)
   );
 
@@ -127,9 +128,11 @@ module admit_bench
   // the pick, abort at the admission), and the cases where the displaced
   // flags must stay as they were
   int seen_record[4];
+  int seen_bad_pick;
   int seen_loads;
   int seen_record_passing;
   int seen_record_displaced;
+  int seen_sreq_held;
 
   function automatic void check(bit ok, string what);
     if (ok) begin
@@ -183,6 +186,7 @@ module admit_bench
   bit         sreq_due;
   desc_t      sreq_desc;
   tag_t       sreq_tag;
+  bit         sreq_stall;
 
   bit         holds        [NUM_QUEUES];
   bit         backlogged   [NUM_QUEUES];
@@ -272,6 +276,7 @@ module admit_bench
   task automatic drive();
     update_queues();
     reserve_in  = reserve;
+    sreq_ready  = !sreq_stall || below(4) != 0;
     abort_valid = abort_now >= 0;
     abort_queue = QUEUE_W'(abort_now < 0 ? 0 : abort_now);
     for (int q = 0; q < NUM_QUEUES; q++) begin
@@ -365,7 +370,8 @@ module admit_bench
     check($countones(head_pop) <= 1, "more than one head popped");
     check((popped >= 0) == admission.valid, "admission without a head pop, or the reverse");
 
-    // The sense request of a load follows its admission by one cycle
+    // The sense request of a load follows its admission by one cycle and
+    // stays until it is taken
     check(sreq_valid == sreq_due, "sense request without a load, or a load without one");
     if (sreq_valid && sreq_due) begin
       check(sreq.job == sreq_desc.job && sreq.queue == sreq_desc.queue, $sformatf(
@@ -373,7 +379,8 @@ module admit_bench
       check(sreq.tag == sreq_tag, $sformatf(
             "sense request generation %0d, expected %0d", sreq.tag.gen, sreq_tag.gen));
     end
-    sreq_due = 1'b0;
+    if (sreq_valid && !sreq_ready) seen_sreq_held++;
+    sreq_due = sreq_due && !sreq_ready;
 
     // A head with a reason at its pick, or an abort of its queue at the pick
     // or the admission, is admitted as a record only, and an abort wins
@@ -388,6 +395,9 @@ module admit_bench
       else if (abort_last == popped) seen_record[2]++;
       else if (reason_last[popped] == REASON_ABORT) seen_record[1]++;
       else if (reason_last[popped] == REASON_DESC) seen_record[0]++;
+      if (abort_last == popped && abort_now != popped && reason_last[popped] == REASON_DESC) begin
+        seen_bad_pick++;
+      end
 
       check(state[admit_ctx] == CTX_FREE, $sformatf("admission into busy context %0d", admit_ctx));
       check(admit_valid == !record, $sformatf(
@@ -693,6 +703,7 @@ module admit_bench
     int third;
     int loads;
     int records;
+    bit loaded;
     first  = 1;
     second = 0;
     third  = 2;
@@ -734,31 +745,49 @@ module admit_bench
     loads   = 0;
     records = 0;
     for (int offset = 0; offset < 7; offset++) begin
-      if (NUM_CTX == 2) begin
-        setup('{0, -1}, '{1, 1, 1, 1, 1, 1, 1, 1}, '{0, 1, 2, 3, 4, 5, 6, 7},
-              '{1, 0, 0, 0, 0, 1, 1, 1});
-      end else begin
-        setup('{0, 1, 2, -1}, '{1, 1, 1, 1, 1, 1, 1, 1}, '{0, 1, 2, 3, 4, 5, 6, 7},
-              '{1, 0, 0, 0, 0, 1, 1, 1});
-      end
-      set_owed('{1, 0, 0, 0, 0, 0, 0, 0});
-      job_end(0);
-      abort_target = 7;
-      abort_offset = offset;
-      free_and_check(0, 7, $sformatf("queue 7 aborted %0d cycles after the free", offset));
-      if (ref_displaced[0]) loads++;
+      abort_after_free(offset, 1'b0, loaded);
+      if (loaded) loads++;
       else records++;
-      if (NUM_CTX == 2) begin
-        free_and_check(0, ref_displaced[0] ? 0 : 6, "after the aborted admission of queue 7");
-      end else begin
-        job_end(1);
-        free_and_check(1, ref_displaced[0] ? 0 : 6, "after the aborted admission of queue 7");
-      end
     end
     check(loads > 0 && records > 0, $sformatf(
           "aborts after the free gave %0d loads and %0d records", loads, records));
     check(seen_record[1] > 0 && seen_record[2] > 0 && seen_record[3] > 0,
           "no abort before the pick, at the pick or at the admission");
+
+    // The same with a bad head on queue 7. Its admission is record-only at
+    // every offset, and the reason is ABORT whenever the abort comes by the
+    // admission, the pick included, and DESC after it.
+    for (int offset = 0; offset < 7; offset++) begin
+      abort_after_free(offset, 1'b1, loaded);
+      check(!loaded, $sformatf(
+            "queue 0 displaced in the reference by the bad head of queue 7, offset %0d", offset));
+    end
+    check(seen_bad_pick > 0, "no bad head aborted at its pick");
+  endtask
+
+  // Queue 7 takes the free context 0 and is aborted offset cycles after the
+  // free, then the next free context goes to displaced queue 0 or to queue 6
+  task automatic abort_after_free(int offset, bit bad_head, output bit loaded);
+    if (NUM_CTX == 2) begin
+      setup('{0, -1}, '{1, 1, 1, 1, 1, 1, 1, 1}, '{0, 1, 2, 3, 4, 5, 6, 7},
+            '{1, 0, 0, 0, 0, 1, 1, 1});
+    end else begin
+      setup('{0, 1, 2, -1}, '{1, 1, 1, 1, 1, 1, 1, 1}, '{0, 1, 2, 3, 4, 5, 6, 7},
+            '{1, 0, 0, 0, 0, 1, 1, 1});
+    end
+    set_owed('{1, 0, 0, 0, 0, 0, 0, 0});
+    if (bad_head) reason[7][0] = REASON_DESC;
+    job_end(0);
+    abort_target = 7;
+    abort_offset = offset;
+    free_and_check(0, 7, $sformatf("queue 7 aborted %0d cycles after the free", offset));
+    loaded = ref_displaced[0];
+    if (NUM_CTX == 2) begin
+      free_and_check(0, ref_displaced[0] ? 0 : 6, "after the aborted admission of queue 7");
+    end else begin
+      job_end(1);
+      free_and_check(1, ref_displaced[0] ? 0 : 6, "after the aborted admission of queue 7");
+    end
   endtask
 
   // ---------------------------------------------------------------------------
@@ -783,6 +812,7 @@ module admit_bench
     end
     reserve = below(2);
     abort_random = 1'b1;
+    sreq_stall = 1'b1;
     wait_cycles(SETTLE);
 
     for (int t = 0; t < TRIALS; t++) begin
@@ -840,12 +870,15 @@ module admit_bench
     reserve = 1'b1;
     for (int k = 0; k < 4; k++) seen_tier[k] = 0;
     for (int k = 0; k < 4; k++) seen_record[k] = 0;
+    seen_bad_pick         = 0;
     seen_unowed           = 0;
     seen_loads            = 0;
     seen_record_passing   = 0;
     seen_record_displaced = 0;
+    seen_sreq_held        = 0;
     cycle                 = 0;
     abort_random          = 1'b0;
+    sreq_stall            = 1'b0;
     for (int q = 0; q < NUM_QUEUES; q++) ref_displaced[q] = 1'b0;
     code_cfg = '0;
     code_cfg[0].enable = 1'b1;
@@ -861,6 +894,7 @@ module admit_bench
           "a cause of record-only admissions was never reached");
     check(seen_record_passing > 0 && seen_record_displaced > 0,
           "no record-only admission past an owed queue or of a displaced queue");
+    check(seen_sreq_held > 0, "no sense request held by backpressure");
     $display(
         "admit[%0d ctx %0d queues]: admissions: %0d latency, %0d entitled, %0d displaced, %0d %s",
         NUM_CTX, NUM_QUEUES, seen_tier[0], seen_tier[1], seen_tier[2], seen_tier[3], "by key");
@@ -868,11 +902,14 @@ module admit_bench
              NUM_CTX, NUM_QUEUES, seen_unowed);
     $display("admit[%0d ctx %0d queues]: %0d loads, record-only admissions: %0d bad heads, %s",
              NUM_CTX, NUM_QUEUES, seen_loads, seen_record[0],
-             $sformatf("%0d marked, %0d aborted at the pick, %0d at the admission", seen_record[1],
-                       seen_record[2], seen_record[3]));
+             $sformatf(
+                 "%0d marked, %0d aborted at the pick (%0d of them bad), %0d at the admission",
+                 seen_record[1], seen_record[2], seen_bad_pick, seen_record[3]));
     $display("admit[%0d ctx %0d queues]: record-only admissions past an owed queue: %0d, %s",
              NUM_CTX, NUM_QUEUES, seen_record_passing, $sformatf("of a displaced queue: %0d",
                                                                  seen_record_displaced));
+    $display("admit[%0d ctx %0d queues]: cycles of a sense request held by backpressure: %0d",
+             NUM_CTX, NUM_QUEUES, seen_sreq_held);
     $display("admit[%0d ctx %0d queues]: %0d passed, %0d failed", NUM_CTX, NUM_QUEUES, passed,
              failed);
     passed_o = passed;
