@@ -5,6 +5,8 @@
 SYN_HOME   ?= $(abspath $(OBJ))/syn
 SYN_CONFIG := $(CURDIR)/syn/config.mk
 SYN_CORES  ?= 4
+SYN_HIER   ?= 0
+SYN_ABC_AREA ?= 0
 SYN_REPORT  = python3 syn/report.py $(SYN_HOME)
 
 # Units laid out one by one at the layout build, largest first
@@ -19,10 +21,14 @@ PNR_BUILD_qld_cnu ?= layout_rows4
 pnr_build          = $(or $(PNR_BUILD_$(1)),layout)
 
 # The flow runs as a make of its own. MAKEFLAGS is cleared so that the options
-# of this make (jobs, variables) do not leak into it.
+# of this make (jobs, variables) do not leak into it. SYN_HIER=1 keeps every
+# module through synthesis, so ABC maps one module at a time rather than the
+# whole block as one network. SYN_ABC_AREA=1 maps with the flow's area script,
+# one pass where the speed script makes five.
 syn_flow = MAKEFLAGS= TMPDIR=/tmp nice make -f $(FLOW_HOME)/Makefile \
            DESIGN_CONFIG=$(SYN_CONFIG) WORK_HOME=$(SYN_HOME) NUM_CORES=$(SYN_CORES) \
-           QLD_BUILD=$(1) QLD_UNIT=$(or $(2),qld_top)
+           QLD_BUILD=$(1) QLD_UNIT=$(or $(2),qld_top) SYNTH_HIERARCHICAL=$(SYN_HIER) \
+           ABC_AREA=$(SYN_ABC_AREA)
 
 .PHONY: synth synth-layout pnr gls gls-top syn-check $(PNR_RUNS) $(SYN_UNIT_RUNS)
 
@@ -77,10 +83,12 @@ if {$$stage ne "synth"} {
 }
 
 # Worst path into and out of the scheduler's named registers, leaving out the
-# asynchronous reset checks. A unit without them writes none.
+# asynchronous reset checks. A unit without them writes none. A one-character
+# wildcard stands between the names, because a flat netlist joins them with a
+# dot and a hierarchical one does not.
 if {$$stage eq "synth"} {
-  foreach {name pattern} {owed *u_share.ctx_owed_o* pick *pass_cmd_o* debt *u_share.ev_debt_q*
-                          bucket *u_share.level_q* key *u_admit.adm_last_o*} {
+  foreach {name pattern} {owed *u_share?ctx_owed_o* pick *pass_cmd_o* debt *u_share?ev_debt_q*
+                          bucket *u_share?level_q* key *u_admit?adm_last_o*} {
     set cells [get_cells -quiet $$pattern]
     foreach dir {to from} {
       set worst none
