@@ -69,7 +69,7 @@ the review of credit per issued slot and entitled residence.
    9    Slot-addressed sign RAM exceeds the 455 Kbit    High      Sign RAM per lane addressed by circulant, in    unit-model (bank rule). make synth
         budget                                                    two banks chosen by the code compiler           reports 472,064 logical and 720,896
                                                                                                                   macro bits per context
-                                                                                                                  (doc/synthesis.rst)
+                                                                                                                  (synthesis results, section 3.1)
    10   Layout at Z = 64 cannot route in an hour        High      Layout runs at Z = 16, MAX_ROWS = 8, NUM_CTX =  lint-layout, elab-layout, top-layout,
                                                                   2, unit by unit (qld_cnu at MAX_ROWS = 4),      lint-layout_rows4, top-layout-rows4,
                                                                   with every RAM of that build over 1,024 bits    make synth-layout, make pnr-UNIT, make
@@ -191,22 +191,27 @@ the team's run included (400 CORRECTED, 556,648 cycles).
    4    Passed (make test)
    5    Passed, every job bit-exact (make test)
    6    Met. make target-latency-hard and target-latency-soft 1,698 cycles at 8 iterations against
-        1,840, top-z64c3-latency-soft 1,540 at 7 against 1,680 (asserted)
+        1,840, top-z64c3-latency-soft 1,540 at 7 against 1,680 (asserted). top-latency passed (make
+        test)
    7    Missed by arithmetic. The weight-1 queues of make target-share-team are off by 115.8% to 170.5%
-        (known issues, item 2)
+        (known issues, item 2). top-share-team fails on its weight-4 queues (32.3%), a known failure
+        (row 25)
    8    Met. One context alone issues 91.7% (make target-util-one, budget 91.1%), two or more 95.4% to
-        100% (make target-util), and at least 92.0% in every window of every share scenario
+        100% (make target-util), and at least 92.0% in every window of every share scenario. top-util
+        and top-latency-interleave-soft passed (make test)
    9    make synth on the tree before the scheduler rework: 472,064 logical and 720,896 macro bits per
         context
    10   make pnr-UNIT at the layout build (Z = 16, MAX_ROWS = 8): qld_vnu and qld_seq pass on RTL equal
         to the present tree's, qld_perm, qld_out and qld_llrmap on RTL unchanged since their runs, and
-        qld_intake passed on the tree before the scheduler rework. On the present RTL qld_sched reached
-        global route (+18.3 ps setup) and qld_ctxmem detailed route, qld_cnu (at MAX_ROWS 4) reached
-        global route, and none of the three finished, so make pnr has not passed (known issues, item
-        19). make synth-layout on commit 976d18b, before the fair-share rework: 182,958 cells and +410.7
-        ps setup at WC before placement, and make gls-top and make gls passed on its netlist.
+        qld_intake passed on the tree before the scheduler rework. On the present RTL qld_sched passed
+        (+61.9 ps setup at WC, +28.2 ps hold at BC), qld_ctxmem reached detailed route and qld_cnu (at
+        MAX_ROWS 4) global route, and neither of the two finished, so make pnr has not passed (known
+        issues, item 19). make synth-layout on the present RTL: 189,714 cells and +465.7 ps setup at WC before
+        placement, and make gls-top and make gls passed on its netlist.
         lint-layout, elab-layout, top-layout, lint-layout_rows4 and top-layout-rows4 passed (make lint
-        elab test)
+        elab test). make synth at full size finished only on the tree before the scheduler rework
+        (+455.8 ps setup at WC before placement) and has not finished on the present RTL (known issues,
+        item 13)
    11   Passed (make test)
    12   Passed (make test)
    13   Passed (make test). top-chase-pause issued 97.0% over the pause when its figure was last
@@ -227,11 +232,12 @@ the team's run included (400 CORRECTED, 556,648 cycles).
         context after the set
    21   The rule was replaced by the admission tiers of rows 25 and 26. Every job of the team's run
         completes, and the longest wait for a context is 65,629 cycles (make target-share-team). 4:2:1:1
-        on three bulk contexts misses, 27.5% (make target-share-four, known issues, item 1)
+        on three bulk contexts misses, 27.5% (make target-share-four, known issues, item 1).
+        top-share-team (32.3%) and top-share-four-reserve (17.8%) are known failures
    22   Superseded by credit per issued slot (row 25). Missed. make target-share-four 27.5%,
         top-share-four-reserve 17.8% (known issues, item 1)
    23   Missed. The weight-1 queues of make target-share-four are off by 27.5% and 27.2% (known issues,
-        item 1)
+        item 1). top-share-four-reserve 17.8%, a known failure
    24   Met. make target-latency-hard-shallow and target-latency-soft-shallow 1,698 cycles at 8
         iterations against 1,840, top-latency-shallow 1,214 at 5 against 1,360. A latency queue kept
         backlogged beside bulk queues stays within the bucket's allowance in every window (make

@@ -471,9 +471,12 @@ pass of another context would start at the boundary and the latency job would
 wait a whole pass for each of its iterations. qld_sched sets keep_q for a
 latency context whose pass 0 starts with priority and clears it when the job
 ends, and qld_share ranks a kept context as if the bucket held a pass, so the
-job holds the pipeline at every boundary to its end. A chase that qld_seq
-gives up in the current cycle (give_up_i) holds nothing, so the next pass
-starts right after its closing slot.
+job holds the pipeline at every boundary to its end. qld_sched forms keep_q
+from ctx_urgent_o, one cycle younger than the bucket level that ordered the
+pick. Where the level reaches S between the two, a pass 0 picked without
+priority keeps it, and the bucket can end a few slots in debt. A chase that
+qld_seq gives up in the current cycle (give_up_i) holds nothing, so the next
+pass starts right after its closing slot.
 
 A bulk context holds the pipeline the same way, as a held pass, when its queue
 is owed more than one pass of its code beyond the queue of every other

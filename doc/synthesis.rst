@@ -44,7 +44,14 @@ reads these figures from the flow's own reports: the cell statistics of
 synthesis, the timing files that syn/synth.mk writes after the last stage, the
 DRC count in the metrics of detailed route, and the step logs for run time and
 memory. A report that is missing, lacks one of the figures or holds a line
-that cannot be read fails the target too. The flow works in $(OBJ)/syn, where
+that cannot be read fails the target too, and so does a synthesis of qld_top
+in which a named scheduler register of section 3.5 is not found. With
+SYN_HIER=1 the flow keeps every module through synthesis, so ABC maps one
+module at a time instead of the whole block as one network. The report then
+takes the cell figures from the totals of the design hierarchy and the macros
+of a context from its RAM modules. The reader was tried on a hand-made
+hierarchical netlist only, because no hierarchical run has reached its report
+(section 3.1). The flow works in $(OBJ)/syn, where
 each unit's figures are written to BUILD-UNIT/pnr_report.txt and the summary
 to pnr_summary.txt. make pnr runs the units in turn, and make -j2 pnr runs two
 at a time. SYN_CORES sets the threads of each run (4 by default).
@@ -106,7 +113,9 @@ syn/config.mk gives that build the same FLOP_BITS of 1,024. The banks then
 hold 4 x 16 check states and the row selects are 4 to 1, so the layout shows
 the structure of the unit but not its size at MAX_ROWS = 8. The build passes
 make lint-layout_rows4 and make elab-layout_rows4, and top-layout-rows4 runs
-it in CI on code l420_z16 (four block rows of weight-3 columns).
+it in CI on code l420_z16 (four block rows of weight-3 columns). No weight-4
+code of four block rows without 4-cycles was found at Z = 16, so columns of
+four circulants are not simulated at MAX_ROWS = 4.
 
 Timing of a unit alone depends on the SDC's port budget. The port delays are
 measured from the clock pin of one of the unit's own flops (-reference_pin),
@@ -143,7 +152,17 @@ The figures of Table 3 were measured by make synth on the tree at commit
 on commit 2f2e486, the present RTL, on cores shared with two unit layouts and
 make test. Yosys reached its ABC mapping after 2 h 32 min and was still in it
 3 h 22 min after the start, when the run was stopped, so it gave no figure.
-Its timing step now also writes the worst path to and from the owed matrix,
+Two more runs were made side by side on commit 74e6acf, whose RTL is the
+same, each on cores of its own. The flat run of make synth reached ABC after
+1 h 22 min, with the whole block written as one gate netlist of 380 MB, and
+was stopped 9 min later, because the two runs and a unit layout left too
+little memory for both. The run of make synth SYN_HIER=1 reached ABC after
+1 h 10 min, mapped qld_admit in a minute and was still mapping qld_cnu, whose
+gate netlist of 221 MB is most of the block, 1 h 44 min later, when it was
+stopped 2 h 55 min after its start so that the tree could be released. No
+figure of the present RTL at full size exists, so Table 3 stays that of
+4da5fa0. The nearest figures of the present RTL are make synth-layout (Table
+5) and make synth-sched (Table 11). Its timing step now also writes the worst path to and from the owed matrix,
 the pass pick, the bucket debt and level and the admission key, as Table 12
 gives for qld_sched alone. They are taken before placement, with
 ideal clocks and no wire parasitics, so the slack is optimistic. Hold is not
@@ -205,7 +224,7 @@ table is looked up in two halves of 2,176 bits.
 3.2 Layout Build
 ----------------
 
-Table 5 gives four runs of make synth-layout. The first was made on the
+Table 5 gives five runs of make synth-layout. The first was made on the
 tree at commit 44b9f2e with this flow set-up and the FLOP_BITS parameter
 applied. The second was made on commit e804d9f, which adds any-row lanes,
 holds, soft loads, input checks, queue abort and the register periphery. The
@@ -215,21 +234,24 @@ gls-top, with the code tables of qld_seq in fakeram7_128x64. The fourth was
 made on commit 976d18b, which holds the reworked scheduler (qld_admit, the
 reserve bit, held passes and the bucket debt), again as part of make gls-top.
 The last two ran on a loaded machine beside four layouts, which explains
-their run times.
+their run times. The fifth was made on commit b9a2270, whose RTL is the
+present one (credit per issued slot, the admission tiers and the registered
+bucket rate and depth), as part of make gls, on one core beside two
+syntheses and make coverage.
 
 .. table:: Table 5. Layout-build synthesis (make synth-layout)
 
-   ============================  ==================  ==================  ==================  ==================
-   Item                          44b9f2e             e804d9f             f5d12f0             976d18b
-   ============================  ==================  ==================  ==================  ==================
-   Cells                         128,576             181,453             180,001             182,958
-   Flops                         22,712              29,790              29,788              29,909
-   Macros                        12 fakeram7_128x64  4 fakeram7_128x64   22 fakeram7_128x64  22 fakeram7_128x64
-                                 38 fakeram7_64x21   38 fakeram7_64x21   38 fakeram7_64x21   38 fakeram7_64x21
-   Standard-cell and macro area  24,341 um2          32,824 um2          35,145 um2          35,497 um2
-   Worst setup slack at WC       +587 ps             +469.7 ps           +434.1 ps           +410.7 ps
-   Run time and peak memory      8 min, 0.6 GB       7 min, 0.9 GB       42 min, 0.9 GB      46 min, 0.7 GB
-   ============================  ==================  ==================  ==================  ==================
+   ============================  ==================  ==================  ==================  ==================  ==================
+   Item                          44b9f2e             e804d9f             f5d12f0             976d18b             b9a2270
+   ============================  ==================  ==================  ==================  ==================  ==================
+   Cells                         128,576             181,453             180,001             182,958             189,714
+   Flops                         22,712              29,790              29,788              29,909              30,586
+   Macros                        12 fakeram7_128x64  4 fakeram7_128x64   22 fakeram7_128x64  22 fakeram7_128x64  22 fakeram7_128x64
+                                 38 fakeram7_64x21   38 fakeram7_64x21   38 fakeram7_64x21   38 fakeram7_64x21   38 fakeram7_64x21
+   Standard-cell and macro area  24,341 um2          32,824 um2          35,145 um2          35,497 um2          36,394 um2
+   Worst setup slack at WC       +587 ps             +469.7 ps           +434.1 ps           +410.7 ps           +465.7 ps
+   Run time and peak memory      8 min, 0.6 GB       7 min, 0.9 GB       42 min, 0.9 GB      46 min, 0.7 GB      12 min, 0.9 GB
+   ============================  ==================  ==================  ==================  ==================  ==================
 
 Every worst path runs from paddr_i to the register file of qld_intake.
 
@@ -244,8 +266,9 @@ followed changed qld_sched (with qld_admit and qld_share inside it),
 qld_intake and qld_seq. qld_sched was laid out again on commit 976d18b, which
 holds the rework, on a machine shared with other builds, and its worst setup
 path at WC (+67.1 ps) runs from sched_cfg_i into the token bucket level of
-qld_share. qld_sched and qld_ctxmem were run again on commit 2f2e486, the
-present RTL. The row of qld_intake is of the tree before the rework, and so are
+qld_share. qld_sched and qld_ctxmem were run again on commit 2f2e486, whose
+RTL is the present one, and qld_sched once more on commit a9d658f, with the
+same RTL, where it passed. The row of qld_intake is of the tree before the rework, and so are
 the logic of the qld_seq run and the rows of 76325d2. 76325d2
 adds the hold margin of section 2 to syn/config.mk, and 07eeaed lays out
 qld_seq at 40% and qld_cnu at build layout_rows4. make pnr as a whole has not
@@ -261,6 +284,7 @@ after detailed route with extracted parasitics.
    qld_vnu     afaaa2a  Passed          30,455       0    +418.2    +38.0    +995.8    +28.4
    qld_sched   976d18b  Passed          22,551       0    +67.1     +28.3    +672.9    +31.1
    qld_sched   2f2e486  Global route    -            -    -         -        -         -
+   qld_sched   a9d658f  Passed          28,869       0    +61.9     +31.3    +654.0    +28.2
    qld_intake  4da5fa0  Passed          15,994       0    +291.4    +20.2    +736.6    +25.0
    qld_ctxmem  2f2e486  Detailed route  -            -    -         -        -         -
    qld_perm    4da5fa0  Passed          10,888       0    +976.5    +0.5     +1276.6   +12.1
@@ -283,7 +307,10 @@ synthesis of section 3.1 and were stopped for memory, and their rows give the
 step they reached. qld_sched went through global route with 30 hold buffers
 and +18.3 ps setup and +30.3 ps hold slack at WC on global-route parasitics,
 and was stopped at the start of detailed route so that the synthesis kept
-its memory. qld_ctxmem went through global route with 618 hold buffers and
+its memory. Its run on a9d658f, on three cores beside a synthesis and .ci/run,
+passed with 5,813 violations after the first pass of detailed route and 485
+after the second, and its worst setup path at WC runs from pass_result_i to
+the iteration-cap flags of qld_sched (+61.9 ps). qld_ctxmem went through global route with 618 hold buffers and
 the same +548.9 ps setup and +30.3 ps hold slack as on 040c81e, and its
 detailed route ran for 1 h 54 min. It left 3,895 violations after the first
 pass of detailed route and 430 after the second, and was stopped in the third
@@ -307,6 +334,7 @@ and from the log of the running step.
    qld_sched   19,280  none    1 h 54 min        6.7 GB
    qld_sched   24,943  none    Stopped at 1 h 2  1.0 GB so far
                                min
+   qld_sched   24,943  none    1 h 20 min        8.7 GB
    qld_intake  13,181  none    34 min            5.3 GB
    qld_ctxmem  21,043  21      Stopped at 2 h    9.1 GB so far
                                42 min
@@ -349,8 +377,8 @@ tree synthesis and 70 after global route), and the flow's metrics after
 global route give +548.9 ps setup and +30.3 ps hold slack on global-route
 parasitics. An earlier run at commit 76325d2, with the same RTL, reached the
 same setup slack and hold buffers and was stopped at the start of detailed
-route for lack of memory. Detailed route had only started when this table was
-recorded. The last complete layout of qld_ctxmem is that of commit 44b9f2e,
+route for lack of memory. Its run on 2f2e486 is described after Table 6. The
+last complete layout of qld_ctxmem is that of commit 44b9f2e,
 before any-row lanes, holds, soft loads and abort, with 18,496 routed nets,
 no DRC violation, +567.1 ps setup at WC and +5.0 ps hold at BC.
 
@@ -462,7 +490,11 @@ Table 5, which holds the reworked scheduler. All seven jobs matched the model
 in 1,091 cycles and 71 output beats, with every control output known from
 reset. The cycle count differs from that of the earlier runs because the
 scheduler orders the passes of the two contexts differently. The reset run
-that follows kept every control output known for 2,000 cycles.
+that follows kept every control output known for 2,000 cycles. make gls ran once more on commit b9a2270, on the
+netlist of the fifth run of Table 5, whose RTL is the present one. All seven
+jobs matched the model in 964 cycles and 71 output beats, with every control
+output known from reset, and the reset run kept every control output known
+for 2,000 cycles.
 
 To show that the comparison can fail, the top-level test of commit acc831b was
 run once on the same netlist with a copy of the vectors kept outside the

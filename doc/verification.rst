@@ -120,6 +120,8 @@ asked for, and after the run. Table 4 gives each measure.
    held passes           Change of PERF_HELD in each share window                    Reported
    share                 Error of every backlogged queue in every measured window,   Within 10%
                          as the interface specification defines it (section 8.4)
+   latency-slots         Latency-class slots of every measured window, against the   At most the
+                         allowance of the token bucket (below)                       allowance
    latency               Acceptance to status beat of each latency job accepted      400 + 160 x
                          while every bulk context holds a bulk job                   (iterations
                                                                                      + 1) cycles
@@ -141,6 +143,20 @@ With --share-min-weight W the share target is asserted for the queues of
 weight W and above, and the lighter queues are reported only. The team's run
 uses W = 4, because a weight-1 queue of its sixteen is owed 3.9 passes a
 window and one pass is 26% of its share.
+
+A share run with latency-class queues also checks their slots in every
+measured window against an allowance of BUCKET_RATE / 256 x 20,000 slots, plus
+BUCKET_DEPTH, plus (iter_cap + 1) x S, because the bucket starts full and one
+capped job may run it into debt. The job term lets a lasting excess through.
+In top-share-latency-stream the latency queue takes about 1.7 times the bucket
+rate in every window and still meets the allowance, and over the whole run it
+took 29,664 slots against an allowance of 24,609, which the harness reports
+but does not assert. Once the bucket is empty its jobs run without priority
+and are served by deficit like bulk jobs (interface specification, section
+8.2), so the 4,464 slots a window of make target-share-latency-stream follow
+the queue's fair share of 2/9 rather than the bucket.
+top-latency-bucket-change runs every latency job with priority and checks the
+allowance over each span between bucket writes, as given below.
 
 The latency bound applies only while the token bucket holds a pass of the
 latency job's code (interface specification, section 8.5). With
@@ -641,50 +657,59 @@ never moves onto other code when a file changes.
 ---------
 
 The figures of Table 11 were measured by ``make coverage OBJ=build/cov
-JOBS=3`` on commit a6d266a, whose RTL is that of commit 0dcc748. The two tests
-of dv/cover/cover.mk that saturate the keys of qld_share (top-z64-deficit-high
-and top-z64-deficit-low, commit aa47d48) were run on the coverage builds of
-that run before its report was made, so the table holds the 80 tests of the
-list at commit a6d266a and those two. top-latency-bucket-change and the later
-changes of the unit-sched benches were not run under coverage. Every unit
-meets the target and no unit is listed as a miss.
+JOBS=3`` on commit b9a2270, whose RTL is the present one, and the report was
+made again by ``make cover-report`` after the exclusion of qld_out below was
+added. The run holds the 81 tests of the CI list without the model
+self-test, of which 77 passed and the 4 known failures failed as listed. Its
+unit tests ran all eight unit testbenches, the qld_admit testbench with its
+own data file included. Every unit meets the target and no unit is
+listed as a miss.
 
 .. table:: Table 11. Line and branch coverage per unit
 
    ==================  ===============  ==============  ==========
    Unit                Lines            Branches        Excluded
    ==================  ===============  ==============  ==========
-   qld_intake          109/109, 100%    75/75, 100%     none
-   qld_queues          47/47, 100%      45/45, 100%     none
-   qld_share_credit    80/80, 100%      34/34, 100%     1 range
-   qld_share           137/137, 100%    70/70, 100%     2 ranges
-   qld_sched           146/146, 100%    84/84, 100%     none
-   qld_sched_bank      98/98, 100%      52/52, 100%     none
-   qld_sched_stall     10/10, 100%      6/6, 100%       1 line
-   qld_admit           89/89, 100%      56/57, 98.2%    none
-   qld_llrmap          103/103, 100%    69/69, 100%     none
-   qld_seq             116/116, 100%    87/87, 100%     none
-   qld_ctxmem          52/52, 100%      41/41, 100%     none
-   qld_ram_sp          4/4, 100%        4/4, 100%       none
-   qld_cnu             100/100, 100%    57/57, 100%     1 range
-   qld_cnu_stage       63/63, 100%      27/27, 100%     none
-   qld_perm            6/6, 100%        2/2, 100%       none
-   qld_rotator         16/16, 100%      12/12, 100%     none
-   qld_vnu             75/75, 100%      38/38, 100%     none
-   qld_out             105/105, 100%    70/70, 100%     none
-   qld_top             10/10, 100%      2/2, 100%       none
+   qld_intake          165/165, 100%    75/75, 100%     none
+   qld_queues          19/19, 100%      45/45, 100%     none
+   qld_share_credit    48/48, 100%      34/34, 100%     1 range
+   qld_share           103/103, 100%    70/70, 100%     2 ranges
+   qld_sched           57/57, 100%      84/84, 100%     none
+   qld_sched_bank      25/25, 100%      52/52, 100%     none
+   qld_sched_stall     9/9, 100%        6/6, 100%       1 line
+   qld_admit           93/93, 100%      57/57, 100%     none
+   qld_llrmap          79/79, 100%      69/69, 100%     none
+   qld_seq             34/34, 100%      87/87, 100%     none
+   qld_ctxmem          9/9, 100%        41/41, 100%     none
+   qld_ram_sp          2/2, 100%        4/4, 100%       none
+   qld_cnu             153/153, 100%    57/57, 100%     1 range
+   qld_cnu_stage       36/36, 100%      27/27, 100%     none
+   qld_perm            1/1, 100%        2/2, 100%       none
+   qld_rotator         15/15, 100%      12/12, 100%     none
+   qld_vnu             83/83, 100%      38/38, 100%     none
+   qld_out             97/97, 100%      70/70, 100%     1 line
+   qld_top             10/10, 100%      0/0             none
    ==================  ===============  ==============  ==========
 
-One branch arm was not taken. In qld_admit, no test of that run admits a head that
-carries a reason (a bad descriptor) in the cycle of an abort of its own queue,
-where the record takes ABORT in place of the reason of the head. The same arm
-was missed in qld_sched before qld_admit was split out of it.
+The line figures are the line points of each unit. Earlier runs printed, in
+this column, the lines that hold branch points, because the report read the
+line count from the line data file and then again from the branch data file
+and kept the second. The report now reads each figure from its own file.
+Before the exclusion, qld_out had 97 of 98 line points, and the one missed is
+the default arm of its output state machine, which Table 12 gives. qld_top
+has no branch point.
 
-In that run the rule of unit-sched gave no data file to the qld_admit unit
-testbench, so its points were written to coverage.dat in the working folder
-and are not in the figures of Table 11. Merged by hand with the data of the
-run, they leave the qld_admit figures unchanged. The rule now writes them to
-unit-admit.dat beside the others, which has not been run in make coverage.
+The qld_admit branch arm that earlier runs missed, a head that carries a
+reason (a bad descriptor) picked in the cycle of an abort of its own queue,
+where the record takes ABORT in place of the reason of the head, is now
+taken by a directed case of the qld_admit testbench, which aborts a queue
+with a bad head 0 to 6 cycles after a context is freed and checks that the
+record carries ABORT. The random trials of that testbench also drive
+backpressure on sreq_ready_i, whose hold arm was otherwise missed by it.
+``make cover-admit`` builds and runs the qld_admit testbench alone under
+coverage and reports qld_admit from its data file only. It gave 93 of 93
+lines and 57 of 57 branch arms on commit ae65410, whose RTL is the present
+one.
 
 Since the deficits of qld_share_credit are held within the credit and debt
 limits, the pick and admission keys of qld_share saturate only when a limit
@@ -717,6 +742,8 @@ The exclusions are given in Table 12.
                                         count never passes 255
    qld_cnu.sv               536 to 538  Failure arm of an assertion helper, which also returns
                                         from a function
+   qld_out.sv               300         Default arm of a five-state machine held in three
+                                        bits, which takes only its five values from reset
    =======================  ==========  ======================================================
 
 6.3 Cover Points
@@ -739,21 +766,21 @@ column.
    ===========================  =========  ==================================================  ===============
    Cover point                  Module     Hit when                                            Hits
    ===========================  =========  ==================================================  ===============
-   cp_corrected,                ports      A status beat carries the result                    3,747, 231, 14
+   cp_corrected,                ports      A status beat carries the result                    3,779, 237, 14
    cp_uncorrectable,
    cp_stalled
    cp_aborted_desc,             ports      A status beat carries ABORTED with the reason       23, 22, 10, 516
    cp_aborted_input,
    cp_aborted_timeout,
    cp_aborted_abort
-   cp_sense_hard,               ports      A descriptor of the sense mode is accepted          4,214, 149,
+   cp_sense_hard,               ports      A descriptor of the sense mode is accepted          4,252, 149,
    cp_sense_soft1 to 3                                                                         139, 197
-   cp_hold_0 to cp_hold_4       seq        The first slot of a pass of a code with hold H      36,391, 621,
+   cp_hold_0 to cp_hold_4       seq        The first slot of a pass of a code with hold H      37,154, 621,
                                            issues                                              34, 55, 299
-   cp_column_1 to cp_column_5   seq        The last slot of a column that issued in one to     5,044,751,
+   cp_column_1 to cp_column_5   seq        The last slot of a column that issued in one to     5,154,623,
                                            five slots                                          22,545, 476,
                                                                                                110, 435
-   cp_chase_to_end              sched      A chased pass 0 reaches its decision                235
+   cp_chase_to_end              sched      A chased pass 0 reaches its decision                259
    cp_chase_abandoned           sched      A chased pass 0 is abandoned                        94
    cp_abort_queued              sched      An abort while its queue has a waiting head         63
    cp_abort_loading,            sched      An abort while a context of the queue is loading,   20, 2, 11, 4,
@@ -773,11 +800,11 @@ column.
    cp_err_slots_value           ports      PSLVERR, CODE_SLOTS count or hold out of range      4
    cp_err_code_locked           ports      PSLVERR, code-slot write while enabled or in use    27
    cp_err_ctrl_in_use           ports      PSLVERR, CODE_CTRL write refused while in use       4
-   cp_class_to_latency,         ports      A QUEUE_CFG write changes the class of a queue      47, 5
+   cp_class_to_latency,         ports      A QUEUE_CFG write changes the class of a queue      48, 5
    cp_class_to_bulk
    cp_class_change_busy         ports      The same while the queue holds jobs                 3
-   cp_held_pass                 ports      A PERF_HELD read returns a nonzero count            153
-   cp_order_across_queues       ports      A status beat leaves while another queue owes a     3,372
+   cp_held_pass                 ports      A PERF_HELD read returns a nonzero count            160
+   cp_order_across_queues       ports      A status beat leaves while another queue owes a     3,403
                                            record of a descriptor accepted earlier
    cp_order_within_queue        sched      A done context waits while an earlier job of its    26,695
                                            queue is undecided
@@ -830,7 +857,13 @@ top-latency-bucket-change, the two key-saturation tests and the record-only
 admissions of the qld_admit bench. It passed in 2,535 s using 4,960 CPU
 seconds: make -j2 lint elab 69 s, make test 1,682 s (78 passed and the same 4
 known failures), make -k -j2 mutants-ci 679 s (21 rows killed, 7 proofs from
-the record) and make -k -j2 formal-ci 104 s.
+the record) and make -k -j2 formal-ci 104 s. It was made once more the same
+way on commit d14d199, whose harness shares its reset sequence and bucket
+writes in helpers and whose unit tests share one build and run recipe, while
+a synthesis and a layout ran on five of the other six cores. It passed in
+2,567 s: make -j2 lint elab 82 s, make test 1,778 s (78 passed and the same 4
+known failures), make -k -j2 mutants-ci 640 s (21 rows killed, 7 proofs from
+the record) and make -k -j2 formal-ci 67 s. Its CPU time was not measured.
 
 Four settings keep the run short.
 
@@ -854,29 +887,34 @@ Four settings keep the run short.
 - make test starts the tests that took longest in earlier runs first, so both
   cores stay busy to its end.
 
-``make coverage`` runs outside CI, because it needs about 10,000 CPU seconds,
-nearly all of it compiling the instrumented C++. Table 15 gives the run of
-section 6.2, made with ``taskset -c 2-4 make coverage OBJ=build/cov JOBS=3``
-on three cores of the shared 8-core machine at a load average of 12 to 19,
-with OBJCACHE=ccache, so some objects may have come from the compiler cache of
-earlier builds. The CPU time is that of the whole run, measured with
+``make coverage`` runs outside CI, because its instrumented builds took
+about 10,000 CPU seconds in the first run of Table 15, nearly all of it
+compiling C++. Table 15 gives two runs. The first was made on commit a6d266a
+with ``taskset -c 2-4 make coverage OBJ=build/cov JOBS=3`` on three cores of
+the shared 8-core machine at a load average of 12 to 19, before the build
+settings above, which make coverage shares. Its CPU time was measured with
 /usr/bin/time, and the split of the wall time between the two steps is taken
-from the times of the files written. It was made before the build settings
-above, which make coverage shares.
+from the times of the files written. The second is the run of section 6.2,
+made with ``taskset -c 0,3,5 make coverage OBJ=build/cov JOBS=3`` beside two
+syntheses. Both used OBJCACHE=ccache with a compiler cache that held objects
+of earlier builds, and the second followed the first on a cache that held its
+instrumented objects, so most of its compiles may have been cache hits. Its
+CPU time was not measured, and the run time that make coverage prints is the
+only figure of it.
 
 .. table:: Table 15. Run time of make coverage
 
    ==================================================  ===========  ==========
    Step                                                Wall (s)     CPU (s)
    ==================================================  ===========  ==========
-   Seven harness builds, three at a time with two      about 3,660  not split
-   compiler jobs each
-   Eight unit testbench builds, the six unit tests     about 1,660  not split
-   and 72 top-level tests, three at a time, and the
-   report
-   Whole run (make coverage)                           5,319        10,023
+   First run: seven harness builds, three at a time    about 3,660  not split
+   with two compiler jobs each
+   First run: eight unit testbench builds, the six     about 1,660  not split
+   unit tests and 72 top-level tests, three at a
+   time, and the report
+   First run, whole (make coverage)                    5,319        10,023
+   Second run, whole (make coverage)                   1,447        not measured
    ==================================================  ===========  ==========
 
-The qld_sched unit testbench alone took 1,632 s to build and run, and it
-set the length of the test step. The two tests added afterwards took 11 s and
-9 s and are not in the figures of Table 15.
+In the first run the qld_sched unit testbench alone took 1,632 s to build and
+run, and it set the length of the test step.

@@ -9,12 +9,12 @@ queues are served by deficit-weighted fair share charged in decoder slots,
 with a latency class that has a reserved context and a token bucket. A C++
 reference model matches the RTL bit for bit.
 
-This tree is the candidate for release 1.0, with the final fair-share
-scheduler. It holds every feature of the requirements, and every target was
-measured on its RTL, but the full-size synthesis of this RTL has not finished
-and the layouts of qld_cnu and qld_ctxmem have not finished, so release 1.0 is
-not yet declared. The targets it misses and every other open item are listed
-in doc/known_issues.rst.
+This tree is release 1.0, with the final fair-share scheduler. It holds every
+feature of the requirements, and every target was measured on its RTL except
+those of the full-size synthesis, which has not run to its end on it. The
+layouts of qld_cnu and qld_ctxmem have not finished detailed route. These,
+the targets it misses and every other open item are listed in
+doc/known_issues.rst.
 
 ## Block Diagram
 
@@ -158,12 +158,13 @@ outside CI because of their length:
 | make target-util, target-share, target-latency | The requirements' targets at the default build (target-share-binary-c3 at z64c3), each failing on a miss that dv/tests/known_misses.txt does not list |
 | make elab-default | The elaboration check of make elab at the default build |
 | make coverage | Line and branch coverage per unit and the functional cover points |
+| make cover-admit | Line and branch coverage of qld_admit from its own testbench alone |
 | make formal | Every proof and cover task, the bounded qld_sched proof included, and the broken copies |
 | make mutants | Every row of the mutant table |
 | make mutants-record | The equivalence proofs of the mutant table, written to dv/mutants/proofs.tsv. make mutants-ci proves again only a row whose record no longer matches the tree |
 | make fer | FER of the model against the sum-product decoder |
 | make share-model | The pass-level model of the fair-share rules over every share scenario (doc/share_model.rst) |
-| make synth, make synth-layout, make synth-UNIT | Synthesis and timing before placement, of qld_top at the default and layout builds and of one unit at the default build |
+| make synth, make synth-layout, make synth-UNIT | Synthesis and timing before placement, of qld_top at the default and layout builds and of one unit at the default build. SYN_HIER=1 keeps the module hierarchy through synthesis |
 | make pnr, make pnr-UNIT | Unit layouts at the layout build (qld_cnu at layout_rows4), every unit and then make gls, or one unit |
 | make gls, make gls-top | The make synth-layout netlist in Icarus, reset from X and a top-level test against the model |
 
@@ -185,7 +186,7 @@ RTL, and the share figures of the Z = 64 builds come from make test.
 |---|---|---|---|
 | Team's run, 400 hard frames at RBER 4e-3, reserve cleared | 400 CORRECTED, all bit-exact with the model, 556,648 cycles | bit-exact | make target-share-team |
 | Issue rate, two or more contexts occupied | 95.4% to 100%, and at least 92.0% in every window of every share scenario | at least 90% | make target-util, target-share |
-| Issue rate, one context decoding alone | 91.7% | 144 of 158 cycles, 91.1% (budget) | make target-util-one |
+| Issue rate, one context decoding alone | 91.7%, lower over a pause of the sense stream while a chase is abandoned (known issue 4) | 144 of 158 cycles, 91.1% (budget) | make target-util-one |
 | Latency-class hard job beside capped 60-iteration hard or soft bulk jobs | 1,698 cycles at 8 iterations | 1,840 | make target-latency-hard, target-latency-soft |
 | The same with BUCKET_DEPTH of one pass | 1,698 cycles at 8 iterations | 1,840 | make target-latency-hard-shallow, target-latency-soft-shallow |
 | Latency job admitted while a bank-S restore runs | 1,692 cycles at 8 iterations | 1,840 | make target-latency-restore |
@@ -201,19 +202,19 @@ RTL, and the share figures of the Z = 64 builds come from make test.
 | Fair-share model, every share scenario | predicted figures beside the RTL's in doc/share_model.rst, section 7 | - | make share-model |
 | RBER at FER 1e-2, soft3, model against sum-product | 1.794e-2 against 1.937e-2 (ratio 0.926) | within 8% | make fer |
 | Formal proofs at small sizes | qld_queues, qld_out, qld_ctxmem and qld_share (credit with limits, grace and forgiven debt) proved by k-induction, qld_sched bounded at 24 cycles (1,870 s on the present RTL), the carry-save credit totals bounded at 7 cycles, every cover reached and every broken copy caught | every task decided | make formal, make formal-ci (doc/verification.rst, section 5) |
-| Code coverage per unit, CI test list | 100% of lines in every unit, 100% of branches in every unit but qld_admit (56 of 57, 98.2%), every functional cover point hit, on the RTL of the present tree | 90% of lines and of branches in every unit | make coverage (doc/verification.rst, section 6) |
+| Code coverage per unit, CI test list | 100% of lines and of branches in every unit, with 6 excluded ranges and lines, each with its reason, and every functional cover point hit, on the present RTL | 90% of lines and of branches in every unit | make coverage (doc/verification.rst, section 6) |
 | Mutants, 30 one-line RTL faults | 21 killed, 7 proved equivalent, 2 waived (reasons in doc/mutants.rst), none surviving | every row killed or proved equivalent, at most two waived | make mutants, make mutants-ci (doc/mutants.rst) |
-| CI run on a fresh clone | passed on a fresh clone with an empty HOME, pinned to two cores of a shared machine, in 2,535 s: make lint elab 69 s, make test 1,682 s (78 tests passed, 4 known failures), make mutants-ci 679 s (21 rows killed, 7 proofs from the record), make formal-ci 104 s, 4,960 CPU seconds in all | under an hour on two cores | bash .ci/run (doc/verification.rst, section 6.4) |
-| Full-size synthesis at 450 MHz, before placement, tree before the scheduler rework | 3,087,145 cells, 376,703 flops, 374 macros, worst WC setup slack +455.8 ps. A run on the present RTL did not finish (known issue 13) | no negative slack | make synth (doc/synthesis.rst) |
+| CI run on a fresh clone | passed on a fresh clone with an empty HOME, pinned to two cores of a shared machine, in 2,567 s: make lint elab 82 s, make test 1,778 s (78 tests passed, 4 known failures), make mutants-ci 640 s (21 rows killed, 7 proofs from the record), make formal-ci 67 s | under an hour on two cores, and the requirements' aim of half an hour (missed, known issue 26) | bash .ci/run (doc/verification.rst, section 6.4) |
+| Full-size synthesis at 450 MHz, before placement, tree before the scheduler rework | 3,087,145 cells, 376,703 flops, 374 macros, worst WC setup slack +455.8 ps. Three runs on the present RTL were stopped before the end, the last two in ABC (known issue 13) | no negative slack | make synth (doc/synthesis.rst, section 3.1) |
 | qld_sched alone at the default build, before placement | 71,470 cells, 7,771 flops, worst WC setup slack +72.1 ps (pass_result_i to at_cap_q), with BUCKET_RATE and BUCKET_DEPTH registered beside the token bucket | no negative slack | make synth-sched (doc/synthesis.rst, section 3.5) |
-| RAM per context | 472,064 logical bits, 720,896 in macros | about 455 Kbit | make synth |
-| Layout build synthesis at 450 MHz, before placement | 182,958 cells, 29,909 flops, 60 macros, worst WC setup slack +410.7 ps | no negative slack | make synth-layout |
-| Gate-level top-level test, layout build netlist in Icarus | seven hard and soft jobs equal to the model in every output beat and status field, 1,091 cycles, every control output known | one top-level test passes | make gls-top |
+| RAM per context, tree before the scheduler rework | 472,064 logical bits, 720,896 in macros | about 455 Kbit | make synth |
+| Layout build synthesis at 450 MHz, before placement | 189,714 cells, 30,586 flops, 60 macros, worst WC setup slack +465.7 ps | no negative slack | make synth-layout |
+| Gate-level top-level test, layout build netlist in Icarus | seven hard and soft jobs equal to the model in every output beat and status field, 964 cycles, every control output known | one top-level test passes | make gls-top |
 | Gate-level reset from X, layout build netlist in Icarus | every control output known for 2,000 cycles | every control output known | make gls |
-| Unit layouts at the layout build | qld_vnu (+418.2 ps setup at WC, +28.4 ps hold at BC) and qld_seq (+360.1 ps, +28.3 ps, with its code tables in 18 fakeram7_128x64) pass on the present RTL, as do qld_perm, qld_out and qld_llrmap, whose RTL has not changed since their runs. qld_intake passed on the tree before the scheduler rework. On the present RTL qld_sched reached global route (+18.3 ps setup, +30.3 ps hold), qld_ctxmem detailed route (430 violations left after its second pass) and qld_cnu at MAX_ROWS 4 global route (+288.0 ps setup), each stopped for memory (missed, known issue 19) | every net routed, no router DRC violation, no negative slack at WC and BC | make pnr-UNIT (doc/synthesis.rst, section 3.3) |
+| Unit layouts at the layout build | qld_sched (+61.9 ps setup at WC, +28.2 ps hold at BC), qld_vnu (+418.2 ps, +28.4 ps) and qld_seq (+360.1 ps, +28.3 ps, with its code tables in 18 fakeram7_128x64) pass on the present RTL, as do qld_perm, qld_out and qld_llrmap, whose RTL has not changed since their runs. qld_intake passed on the tree before the scheduler rework. On the present RTL qld_ctxmem reached detailed route (430 violations left after its second pass) and qld_cnu at MAX_ROWS 4 global route (+288.0 ps setup), each stopped for memory after three attempts (missed, known issue 19) | every net routed, no router DRC violation, no negative slack at WC and BC | make pnr-UNIT (doc/synthesis.rst, section 3.3) |
 
 make pnr lays out the block unit by unit at the layout build (Z = 16, two
-contexts, MAX_ROWS = 8), because the whole block is about 180,000 cells at
+contexts, MAX_ROWS = 8), because the whole block is about 190,000 cells at
 that size (make synth-layout). qld_cnu alone is 72,424 cells at MAX_ROWS 8,
 too large to route in the memory of the layout machine, so it is laid out at
 build layout_rows4 (MAX_ROWS 4, 44,874 cells, both from the synthesis step of
