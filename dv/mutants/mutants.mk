@@ -35,6 +35,7 @@ mutant_bin             = $(if $(filter top-%,$(1)),$(TOP_BIN_$(patsubst top-%,%,
 # Build of dv/builds.mk at which each unit is proved
 MUTANT_PROOF_BUILD         ?= z64
 MUTANT_PROOF_BUILD_qld_cnu ?= layout
+MUTANT_PROOF_BUILD_qld_vnu ?= layout
 mutant_proof_build          = $(or $(MUTANT_PROOF_BUILD_$(basename $(notdir $(1)))),$(MUTANT_PROOF_BUILD))
 mutant_file                 = $(shell awk -F'\t' -v id="$(1)" '!/^\#/ && $$1 == id { print $$2 }' $(MUTANT_TABLE))
 
