@@ -12,6 +12,7 @@ obj=${OBJ:-obj}
 [[ $obj == /* ]] || obj=$root/$obj
 test_timeout=${MUTANT_TIMEOUT:-600}
 record=${MUTANT_RECORD:-0}
+accept=${MUTANT_ACCEPT:-}
 
 # -----------------------------------------------------------------------------
 # Row
@@ -49,6 +50,12 @@ finish() {
       awk -F'\t' -v OFS='\t' -v id="$id" -v status="$recorded" \
         '!/^#/ && $1 == id { $9 = status } { print }' "$table" > "$table.tmp" && mv "$table.tmp" "$table"
     ) 9> "$obj/mutants/.table.lock"
+  fi
+
+  # A row listed with a status that the caller does not accept fails on any result
+  if [[ -n $accept && " $accept " != *" $listed "* ]]; then
+    echo "$log_prefix: listed as ${listed:-no status}, which is not accepted"
+    exit 1
   fi
 
   # A survivor passes only where the table already holds it as proved equivalent or waived
