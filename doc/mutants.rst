@@ -16,7 +16,7 @@ file, a line number, the kind (control or datapath), the operator, the old
 text, the new text, the test target and the status. An empty new text means
 that the line is removed. The header of the table records, for every draw,
 the commit the lines were drawn from, the seed and the shuf version, and it
-lists the rows that have left the table.
+lists the rows that have left the table and the row that came back.
 
 2. Drawing
 ==========
@@ -95,9 +95,11 @@ Table 2 lists the draws.
 
 A later draw (draw.py with a higher draw number) only adds rows, never on a
 line that the table already holds. It draws as many control and datapath
-lines as have left the table, so the table keeps 15 of each. Identifiers are
-never reused. The rows of a later draw are numbered on from every row drawn
-before, including rows that have left the table. The files qld_queues,
+lines as have left the table, so the table kept 15 of each until row m24
+came back (section 2.6). It now holds 31 rows, 15 control and 16 datapath.
+Identifiers are never reused. The rows of a later draw are numbered on from
+every row drawn before, including rows that have left the table. The files
+qld_queues,
 qld_share, qld_sched_bank, qld_sched_stall and qld_cnu_stage were split from
 their parents after the first draw and take part from the second.
 
@@ -150,19 +152,29 @@ the commit at which their text was gone.
 
 .. table:: Table 4. Rows that left the table
 
-   ===  =================  ========  =========  ====================================================
-   ID   Line at the draw   Kind      Gone at    Reason
-   ===  =================  ========  =========  ====================================================
-   m01  qld_intake.sv:279  control   e4da1a7    The start term waits on posted writes instead of the
-                                                code-table request
-   m03  qld_cnu.sv:490     control   e4da1a7    The restore chain moved to qld_cnu_stage and takes
-                                                s_cancel_restore_i
-   m06  qld_sched.sv:183   control   e4da1a7    load_done_i was replaced by load_end_valid_i
-   m09  qld_seq.sv:99       control   e4da1a7    The fetch counter of a pass was rewritten
-   m19  qld_sched.sv:269   datapath  e4da1a7    The cast on the shared pick index was dropped
-   m24  qld_sched.sv:666   datapath  e4da1a7    The bank S hold moved to qld_sched_bank, where the
-                                                compare takes ctx_tag_i
-   ===  =================  ========  =========  ====================================================
+   ===  =================  ========  =======  =======  ==================================================
+   ID   Line at the draw   Kind      Gone at  Back at  Reason
+   ===  =================  ========  =======  =======  ==================================================
+   m01  qld_intake.sv:279  control   e4da1a7           The start term waits on posted writes instead of
+                                                       the code-table request
+   m03  qld_cnu.sv:490     control   e4da1a7           The restore chain moved to qld_cnu_stage and
+                                                       takes s_cancel_restore_i
+   m06  qld_sched.sv:183   control   e4da1a7           load_done_i was replaced by load_end_valid_i
+   m09  qld_seq.sv:99      control   e4da1a7           The fetch counter of a pass was rewritten
+   m19  qld_sched.sv:269   datapath  e4da1a7           The cast on the shared pick index was dropped
+   m24  qld_sched.sv:666   datapath  e4da1a7  015a438  The bank S hold moved to qld_sched_bank, where
+                                                       the compare takes ctx_tag_i
+   ===  =================  ========  =======  =======  ==================================================
+
+Row m24 came back at commit 015a438 with its original fault. At the draw its
+line was the bank S hold term of the compare in qld_sched that keeps a DONE
+context from becoming FREE while bank S names its job. That term now lies on
+line 325 of qld_sched_bank.sv, where it compares the hold tag with
+ctx_tag_i[c] and is ORed with the cancel terms into s_busy_o, which qld_sched
+reads for the same release. The row applies the same eq-ne change to that
+compare and keeps its test, top-z64-random. At the first run the row had been
+waived, because its fault only delayed the return of a context to FREE and no
+fixed-seed test saw another effect. It came back listed as survived.
 
 Six further rows (m04, m13, m16, m17, m26 and m30) differ from the RTL of
 e4da1a7 only in blank space, so they stay in the table. Rows m11 and m25 were
@@ -175,6 +187,45 @@ no third draw was made, and only line numbers changed. Row m28 matches three
 lines of qld_sched.sv (the admission default, the abort and the stopped load).
 Its line number names the admission default it was drawn on, which is also the
 nearest of the three to it.
+
+2.6.1 Changes after the Draw
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every version of dv/mutants/mutants.tsv from the first table (commit 9668e31)
+to commit 015a438 was compared row by row, and the reasons were taken from the
+commit messages and from the history of this document. Table 5 lists, in
+order, every change of a row's file, operator, old text, new text or test
+after its draw, and the rows that left or came back. Line numbers and
+statuses changed at every run and are not listed. No operator changed, no row
+was drawn again and no fault was rewritten. The old and new text changed only
+for m24, whose compare moved to another file, reads ctx_tag_i and is followed
+by the cancel term.
+
+.. table:: Table 5. Changes of rows after their draw
+
+   ===================  ========  =======  ==============================================================
+   Rows                 Column    Commit   Change and reason
+   ===================  ========  =======  ==============================================================
+   m01, m03, m06, m09,  row       defd1c0  Left the table, because the old text was gone from the RTL of
+   m19, m24                                e4da1a7 (Table 4)
+   m32                  test      9f8c23a  top-z64-random to top-z64c3-latency-soft, because
+                                           top-z64-random reads no performance counter and the row
+                                           survived it
+   m36                  test      1390e0c  top-z64-random to top-z64c3-latency-soft, for the reason of m32
+   m28                  test      717e146  top-z64-random to top-z64-bad-desc, which kills the row once the
+                                           harness compares ABORTED records with zeros (section 5.2)
+   m33                  test      aa7b4b2  top-z64-random to top-chase-pause-short, a test written because
+                                           the row survived every other test (section 5.2)
+   m11, m25             file      33c5a06  qld_sched.sv to qld_admit.sv, because admission was split out
+                                           of qld_sched with these lines unchanged
+   m02, m05, m07, m10,  test      d2d4414  top-regs to top-z64-periphery, which also kills every
+   m12, m15                                register-file row and needs no build at Z = 256
+   m33                  test      2b7c710  top-chase-pause-short to unit-sched, because the row survived
+                                           the pause test on the reworked scheduler and unit-sched kills it
+   m24                  row,      015a438  Came back on qld_sched_bank.sv with the old text
+                        file,              ``|| (hold_q && hold_tag_q == ctx_tag_i[c]) || cancel_any;``
+                        old, new           and the new text that has != in place of ==
+   ===================  ========  =======  ==============================================================
 
 3. Runs
 =======
@@ -199,9 +250,9 @@ mutant that changes the declarations, as m04 and m15 do, recompiles every
 design object, and only the harness and Verilator runtime objects come from
 the cache.
 
-Table 5 gives the results that a run records.
+Table 6 gives the results that a run records.
 
-.. table:: Table 5. Run results
+.. table:: Table 6. Run results
 
    ==========  ============================================================
    Result      Meaning
@@ -271,35 +322,90 @@ with the change.
 3.3 Continuous Integration
 --------------------------
 
-make mutants-ci runs every killed row of the units in MUTANT_UNITS against its
-test, and it takes every equivalent row from the proof record (section 3.2),
-or proves the row again where the record no longer matches the tree. A
-weakened test, or an RTL change that breaks an equivalence, therefore fails
-the target. Waived rows are not run. The targets are independent and can run
-in parallel with make -j. A unit joins MUTANT_UNITS in the commit where its
-own tests first pass, and a row that still survives is left out of mutants-ci
-until it is resolved, while make mutants keeps failing on it. MUTANT_UNITS can
-be given on the command line to run the share of some units alone.
+make mutants-ci covers every row of the table. Each equivalent row is taken
+from the proof record or proved again (section 3.2), and every other row is
+applied to a copy and run against its test (section 3.1). A killed row must be
+killed. A waived row passes whether its test kills it or not, and a waived row
+that is killed is reported, because its waiver can then be dropped. A row
+listed with any other status, such as survived or not-run, fails after its
+run whatever its test did. A weakened test, an RTL change that breaks an
+equivalence, or a survivor left in the table therefore fails the target. The
+targets are independent and can run in parallel with make -j.
+
+make mutants-counts reads the result that each row left in
+OBJ/mutants/ID/status and prints one line of counts, followed by one line for
+every row that was not killed or proved. run.sh writes the results of Table 6.
+For a proof, the recipe of make mutant-prove-ID writes recorded when the row
+was taken from the record, proved when eqy proved it, and not-proved
+otherwise. Table 7 gives the results that the target accepts. A row without a
+result file, or with a result that Table 7 does not give for its status, is
+counted as failed.
+
+.. table:: Table 7. Results accepted by make mutants-counts
+
+   =============  ========  =========================================
+   Listed status  Result    Counted as
+   =============  ========  =========================================
+   killed         killed    killed
+   equivalent     recorded  equivalent, from the record
+   equivalent     proved    equivalent, proved
+   waived         survived  waived, with a line
+   waived         killed    killed, with a line
+   any other      any       failed, with a line
+   =============  ========  =========================================
+
+A row of a unit that MUTANT_UNITS does not list is not run by make
+mutants-ci. make mutants-counts counts it as left out, gives it a line, and
+adds the number left out to the counts line. The target fails when any row
+failed or was left out. The default list holds every unit, and CI uses it.
+MUTANT_UNITS can still be given on the command line to run the share of some
+units alone, and the counts of such a run fail. Every row removes its own
+result file when it starts, so after a complete make mutants-ci every result
+that make mutants-counts reads comes from that run.
 
 One check has left CI. The proof of an equivalent row whose record matches is
 not run again there, because it would read the same files at the same
 parameters. make mutants-record and make mutant-prove-ID still run it.
 
-.ci/run calls make -k mutants-ci after make lint elab test, so a row that is
-not killed, or a proof that fails, fails CI, and every other row still runs.
-make test runs first, so every test that a row names has passed on the
-unchanged tree before its mutant is run. Two rows run at a time on up to four
-cores, and one row per two cores above that. Every copy builds with the job
-counts of make test (TB_JOBS of 2 and JOBS equal to the number of cores). The
-harness is generated with --output-groups 0, so each generated C++ file is
-compiled alone and a copy recompiles only the files that its fault changes.
-The unit testbenches are still grouped by Verilator 5.052 into as many files
-as there are build jobs, and a copy built with another job count misses every
-object that make test left in the cache (section 3.4). The longest start
-first: any proof that the record does not hold, then
-the rows of the unit testbenches, then the other rows.
+.ci/run calls make -k mutants-ci after make lint elab test, and then make
+mutants-counts, also when make mutants-ci has failed, so the log of a failed
+run names every row that failed. CI fails when either target fails, and with
+-k every other row still runs. make test runs first, so every test that a row
+names has passed on the unchanged tree before its mutant is run. Two rows run
+at a time on up to four cores, and one row per two cores above that. Every
+copy builds with the job counts of make test (TB_JOBS of 2 and JOBS equal to
+the number of cores). The harness is generated with --output-groups 0, so
+each generated C++ file is compiled alone and a copy recompiles only the files
+that its fault changes. The unit testbenches are still grouped by Verilator
+5.052 into as many files as there are build jobs, and a copy built with
+another job count misses every object that make test left in the cache
+(section 3.4). The longest start first: any proof that the record does not
+hold, then the rows of the unit testbenches, then the other rows. A waived
+row, or a row of any other status, takes its place in that order by its test.
 .ci/run installs ccache when it is missing and keeps the cache in obj/ccache,
 where make test fills it for the copies (section 3.1).
+
+On commit 08e580c, make -k -j4 mutants-ci JOBS=2, with OBJ set to a folder
+under build/ and pinned to four cores of the shared 8-core machine
+(taskset -c 4-7) at a load average of 4 to 7, ran all 31 rows in 459 seconds
+of wall-clock time (1,546 CPU seconds). Its compiler cache held the z64 and
+z64c3 harnesses, the qld_vnu and qld_sched testbenches and the copies of the
+three rows of Table 8. The 24 rows run against their tests took 16 to 179
+seconds each (1,660 seconds summed), and the seven proofs were taken from the
+record. Every row listed as killed was killed, and the waived rows m25 and m35
+survived. The target failed, because row m24 is listed as survived and
+survived top-z64-random. make mutants-counts then printed the lines below and
+failed as well.
+
+.. code-block:: text
+
+   mutants: 31 rows, 21 killed, 7 equivalent (7 from the record, 0 proved), 2 waived, 1 failed
+     m24 (rtl/qld_sched_bank.sv, top-z64-random): survived row, result survived, not accepted
+     m25 (rtl/qld_admit.sv, top-z64-random): waived row, survived
+     m35 (rtl/qld_vnu.sv, unit-vnu): waived row, survived
+
+The runs below were made before CI ran the waived rows and failed on rows of
+other statuses, so each of them ran only the killed rows and the proofs.
 
 One run of .ci/run on a fresh clone of commit 380b7d3, with an empty HOME,
 took 1,098 seconds of wall-clock time, of which make lint elab test took
@@ -357,7 +463,7 @@ are longer than on idle cores. The CPU seconds do not depend on the load.
 - The 21 killed rows, run with make -k -j2 TB_JOBS=2 JOBS=2 (the job counts
   that .ci/run gives on two cores), m33 and m27 first, took 1,510 seconds
   (1,937 CPU seconds, largest process 0.9 GB). Every row was killed by the
-  check that Table 6 names. Row m33 took 959 seconds and m04 599 seconds, and
+  check that Table 9 names. Row m33 took 959 seconds and m04 599 seconds, and
   the other rows took 27 to 242 seconds.
 
 make lint elab test was started first to fill the cache, on two other cores.
@@ -394,29 +500,61 @@ In the run of .ci/run on two cores given in the verification plan (section
 6.4, Table 14), make -k -j2 mutants-ci took 718 seconds (1,398 CPU seconds),
 with all 21 rows killed and the seven proofs taken from the record.
 
+Running the waived rows and row m24 adds three rows to every CI run. Each was
+run once on the RTL of commit 015a438 with make -j2 JOBS=2 mutant-ID, one row
+at a time, on the shared 8-core machine at a load average of 5 to 8. The z64
+harness and the qld_vnu testbench had first been built in the same build
+folder with ccache, as make test does in CI. That build folder lay one level
+deeper than obj, so the include paths of a copy differed from those of the
+main build, and most design objects missed the cache (3 of 34 compiles hit
+for m25, 13 of 34 for m24 and 20 of 30 for m35). The build times of Table 8
+are therefore longer than those of a CI run, in which a fault that changes
+only logic misses only the generated file that holds it. The split between
+build and test is taken from the times of the logs that run.sh writes.
+
+.. table:: Table 8. Run time of the waived rows and row m24
+
+   ===  ================  ========  ========  =========  ========  =======
+   ID   Test              Result    Wall (s)  Build (s)  Test (s)  CPU (s)
+   ===  ================  ========  ========  =========  ========  =======
+   m25  top-z64-random    survived       145        142         3      250
+   m35  unit-vnu          survived        40         24        16       53
+   m24  top-z64-random    survived        94         92         2      176
+   ===  ================  ========  ========  =========  ========  =======
+
+The tests themselves took 21 of the 279 seconds, and the rest was
+compilation. In the run of make mutants-ci in section 3.3, whose copies also
+hit the objects of earlier copies, the same rows took 21, 16 and 34 seconds.
+
 4. Results
 ==========
 
 4.1 Runs
 --------
 
-The latest run of every CI row is that of .ci/run on two cores on commit
-363fae3 (Quinebaug-LDPC Verification, section 6.4, Table 14), where all 21
-killed rows were killed and the seven proofs were taken from the record. The
-latest run of the whole table was made on the RTL of commit 976d18b with make
--k -j4 mutants-ci MUTANT_RECORD=1 (section 3.3). Every other row that was listed as
-killed was killed again, by the check that Table 6 names. Row m33 survived
-top-chase-pause-short, and unit-sched kills it (section 5.2). Rows m14, m16,
-m20, m21, m22 and m26 were proved equivalent again in 204 to 699 seconds. The
-proof of m29 was stopped in that run after 11 minutes, so that the rows could
-finish in the time available, and make mutant-prove-m29 was then run alone on
-the same RTL, where it proved the row equivalent in 978 seconds. The waived
-rows m25 and m35 were not run.
+The latest run of the whole table is the make -k -j4 mutants-ci on commit
+08e580c of section 3.3, the first in which the waived rows and row m24 ran.
+Every row listed as killed was killed, the seven proofs were taken from the
+record, the waived rows m25 and m35 survived their tests, and row m24
+survived top-z64-random, so the run failed on m24.
+
+Before that, the latest run of every CI row was that of .ci/run on two cores
+on commit 363fae3 (Quinebaug-LDPC Verification, section 6.4, Table 14), where
+all 21 killed rows were killed and the seven proofs were taken from the
+record. The run before it that covered every killed and equivalent row was
+made on the RTL of commit 976d18b with make -k -j4 mutants-ci MUTANT_RECORD=1
+(section 3.3). Every other row that was listed as killed was killed again, by
+the check that Table 9 names. Row m33 survived top-chase-pause-short, and
+unit-sched kills it (section 5.2). Rows m14, m16, m20, m21, m22 and m26 were
+proved equivalent again in 204 to 699 seconds. The proof of m29 was stopped in
+that run after 11 minutes, so that the rows could finish in the time
+available, and make mutant-prove-m29 was then run alone on the same RTL, where
+it proved the row equivalent in 978 seconds.
 
 The six register-file rows of qld_intake (m02, m05, m07, m10, m12 and m15) had
 run against top-regs, which builds the default Z = 256 harness. They were run
 against top-z64-periphery instead, which writes and reads every register field
-and every PSLVERR case at the z64 build, and it killed each of them (Table 6).
+and every PSLVERR case at the z64 build, and it killed each of them (Table 9).
 top-z64-periphery passed on the unchanged tree (64 frames, make
 top-z64-periphery). Their test column now names top-z64-periphery, and so does
 draw.py for the register-file sections.
@@ -429,12 +567,13 @@ default build (top-regs) took 9 to 27 minutes and a z64 or unit row about 2
 minutes once the cache was warm. Seventeen rows were killed and thirteen
 survived. The baseline of every test named in the table passed on the
 unchanged tree. After the survivors were resolved as sections 5.1 to 5.3
-describe, 21 rows are killed, 7 are proved equivalent, 2 are waived and none
-survives. Row m28 was killed by a rerun of top-z64-bad-desc alone on the later
+describe, 21 rows were killed, 7 proved equivalent and 2 waived, and none
+survived. Row m24 has since come back listed as survived (section 2.6). Row
+m28 was killed by a rerun of top-z64-bad-desc alone on the later
 harness (section 5.2).
 
 The CI run of section 3.3 ran every killed row and every proof again at
-commit 380b7d3. Every killed row was killed by the check that Table 6 names,
+commit 380b7d3. Every killed row was killed by the check that Table 9 names,
 and every proof passed once the black box of the RAM wrapper in the proof
 environments took the FLOP_BITS parameter that the wrapper had gained after
 e4da1a7. The qld_out and qld_ctxmem environments were then checked at the
@@ -443,14 +582,15 @@ save_rd_q that ignores the write conflict, applied through a row added to a
 scratch copy of the table, both failed, because pdr found their changed
 partitions not equivalent.
 
-Table 6 lists the rows, the result and the check that failed for each killed
-row. Rows m32 and m36 were drawn with top-z64-random, which does not read the
+Table 9 lists the rows, the result and the check that failed for each killed
+row. Row m24 was not in the table at commit 976d18b, and its line and result
+are those of the run of section 3.3 on commit 08e580c. Rows m32 and m36 were drawn with top-z64-random, which does not read the
 performance counters, and they survived it. They were then run against
 top-z64c3-latency-soft, which reads the counters, and were killed there. Their
 test column names that test, and draw.py now maps the counter sections of
 qld_share to it.
 
-.. table:: Table 6. Mutant results, lines at commit 976d18b
+.. table:: Table 9. Mutant results, lines at commit 976d18b
 
    ===  =======================  ========  ===================  ======================  ==========  ==========================================
    ID   Line                     Kind      Operator             Test                    Result      Seen as
@@ -473,6 +613,7 @@ qld_share to it.
    m21  qld_ctxmem.sv:331        datapath  flip-constant        top-z64-reset           equivalent
    m22  qld_out.sv:320           datapath  flip-constant        top-z64-reset           equivalent
    m23  qld_llrmap.sv:105        datapath  drop-reset           top-z64-reset           killed      Assertion a_buf_pointers
+   m24  qld_sched_bank.sv:325    datapath  eq-ne                top-z64-random          survived
    m25  qld_admit.sv:246         datapath  flip-constant        top-z64-random          waived
    m26  qld_out.sv:252           datapath  drop-reset           top-z64-reset           equivalent
    m27  qld_vnu.sv:314           datapath  flip-constant        unit-vnu                killed      Flip count against the unit model
@@ -501,15 +642,17 @@ make mutants-ci in .ci/run runs every row in every CI run.
 4.2 Units
 ---------
 
-Table 7 sums the rows by unit. Every unit's own tests pass, so every unit is
+Table 10 sums the rows by unit. Every unit's own tests pass, so every unit is
 in MUTANT_UNITS. The mutants-ci time is what its share took in the two-core
 run of section 3.4 on the RTL of commit afaaa2a, summed over its rows as
 run.sh prints them, with a proof taken from the record counted as 0. The rows
 ran two at a time, so the sum exceeds the wall-clock time of the run. The
 proof time is that of make mutants-record in the same section, which make
-mutants-ci spends again only on a row whose record no longer matches.
+mutants-ci spends again only on a row whose record no longer matches. The
+waived rows did not run in CI then, and row m24 was not yet back in the table,
+so the column holds no time for them (section 3.4 gives their times).
 
-.. table:: Table 7. Results and mutants-ci time by unit
+.. table:: Table 10. Results and mutants-ci time by unit
 
    ===============  ====  ======  ==========  ======  ========  ==============  ==============
    Unit             Rows  Killed  Equivalent  Waived  Survived  mutants-ci (s)  Proof time (s)
@@ -525,8 +668,8 @@ mutants-ci spends again only on a row whose record no longer matches.
    qld_seq             1       1           0       0         0              42
    qld_queues          1       1           0       0         0             111
    qld_share           2       2           0       0         0              59
-   qld_sched_bank      1       1           0       0         0             959
-   Total              30      21           7       2         0           2,944           4,409
+   qld_sched_bank      2       1           0       0         1             959
+   Total              31      21           7       2         1           2,944           4,409
    ===============  ====  ======  ==========  ======  ========  ==============  ==============
 
 5. Survivors
@@ -552,9 +695,9 @@ environment constrains, such as the reset of the first step, is therefore left
 unmatched under every name it carries in the unit and its submodules, or the
 constraint is lost at the cut.
 
-Table 8 lists what each environment states.
+Table 11 lists what each environment states.
 
-.. table:: Table 8. Proof environments
+.. table:: Table 11. Proof environments
 
    ==========  ===============================================================================
    Unit        Environment
@@ -574,11 +717,11 @@ Table 8 lists what each environment states.
                the same rst_ni
    ==========  ===============================================================================
 
-Table 9 gives each proved row, what its fault does, the build and the time of
+Table 12 gives each proved row, what its fault does, the build and the time of
 its proof at commit e4da1a7 in the run of section 3.3. Row m29 was proved
 later (section 5.2).
 
-.. table:: Table 9. Rows proved equivalent
+.. table:: Table 12. Rows proved equivalent
 
    ===  ==========================================================================  ======  ========
    ID   Effect of the fault                                                         Build   Time (s)
@@ -612,12 +755,13 @@ of m29 not equivalent.
 ----------------------
 
 Row m33 is killed by unit-sched on the RTL of commit 976d18b (see the end of
-this section). Row m28 is killed by a test written after the first run, and row m29 is
-proved equivalent. The rows of m29 and m33 in Tables 6
-and 7 give the results of this section. m29 was proved on the RTL of commit
-4da5fa0 and m33 killed on that of 976d18b, on the shared machine of section 4.1, at a load average between 14
-and 33. Both rows then ran again in the CI run of section 3.3, and Table 7
-gives their times in the two-core run of section 3.4.
+this section). Row m28 is killed by a test written after the first run, and
+row m29 is proved equivalent. The rows of m29 and m33 in Tables 9 and 10 give
+the results of this section. m29 was proved on the RTL of commit 4da5fa0 and
+m33 killed on that of 976d18b, on the shared machine of section 4.1, at a
+load average between 14 and 33. Both rows then ran again in the CI run of
+section 3.3, and Table 10 gives their times in the two-core run of section
+3.4.
 
 Row m28 sets the syndrome weight of an admitted job to all ones instead of
 zero. A head completed without decode (a bad descriptor, or a queue abort
@@ -670,7 +814,7 @@ Row m29 removes the reset of the flip delay line of qld_cnu. A pass total
 reads the last of its three stages, which holds the flip count of three
 cycles earlier, and only for a slot marked last at the accumulate stage.
 After any reset the first slot reaches that stage no earlier than the second
-cycle (Table 8), so every value read was written after the reset, and the
+cycle (Table 11), so every value read was written after the reset, and the
 fault cannot be seen. The proof of the first run no longer holds at commit
 e4da1a7, because qld_cnu.eqy matches the reset and the accumulate valid under
 their names in qld_cnu_stage (u_stage.rst_ni and u_stage.acc_valid_i). The
@@ -679,9 +823,9 @@ found a slot in the first step. SAT induction now proves that partition first, w
 prove.sh rejects for a changed partition.
 
 dv/mutants/eqy/m29.eqy leaves both signals unmatched under every name, so the
-reset of the first step and the rule of Table 8 reach the pass totals. It
+reset of the first step and the rule of Table 11 reach the pass totals. It
 names that partition pass_totals and pins pdr to it, and SAT induction takes
-the unchanged partitions. The proof adds no assumption to Table 8. make
+the unchanged partitions. The proof adds no assumption to Table 11. make
 mutant-prove-m29 passed at the layout build in 471 seconds. pdr proved
 pass_totals in 2 seconds, SAT induction proved the other 143 partitions, and
 prove.sh found pass_totals the only changed partition.
