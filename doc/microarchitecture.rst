@@ -352,7 +352,10 @@ below keep every move safe.
    transfer runs on. S is cleared if it holds the job's state, and bank B is
    marked empty if its newest pass was the job's. A context is freed only when
    its status beat has left, its last pass has returned its result, and no
-   pending take, transfer, held copy or cancel names its job.
+   pending take, transfer, held copy or cancel names its job. It shows FREE on
+   ctx_info_o in the cycle after the first cycle in which all of these hold,
+   and a cancel of any job also holds every free in the cycle before its
+   s_cancel_drain_o or s_cancel_restore_o pulse and in the pulse cycle.
 
 The bank state lives in qld_sched_bank. It keeps one more flag beside the
 states above. A restore may start while a drain runs, and the restored chunks

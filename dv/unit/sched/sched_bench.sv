@@ -354,6 +354,20 @@ module sched_bench
   int         save_version         [   NUM_CTX];
   int         busy_until;
 
+  // Free timing, from the bank S handshakes at the ports
+  bit         free_take_q;
+  tag_t       free_take_tag_q;
+  bit         free_drain_q;
+  tag_t       free_drain_tag_q;
+  bit         free_restore_q;
+  tag_t       free_restore_tag_q;
+  tag_t       free_last_tag_q;
+  bit         free_inflight_q      [   NUM_CTX];
+  bit         free_released_q      [   NUM_CTX];
+  bit         free_done_q          [   NUM_CTX];
+  bit         free_clear_q         [   NUM_CTX];
+  int         seen_free;
+
   // Fair-share reference
   longint     ref_deficit          [NUM_QUEUES];
   bit         ref_backlog_q        [NUM_QUEUES];
@@ -831,6 +845,20 @@ module sched_bench
     drain_ctx          = -1;
     restore_ctx        = -1;
     busy_until         = 0;
+    free_take_q        = 1'b0;
+    free_take_tag_q    = '0;
+    free_drain_q       = 1'b0;
+    free_drain_tag_q   = '0;
+    free_restore_q     = 1'b0;
+    free_restore_tag_q = '0;
+    free_last_tag_q    = '0;
+    seen_free          = 0;
+    for (int c = 0; c < NUM_CTX; c++) begin
+      free_inflight_q[c] = 1'b0;
+      free_released_q[c] = 1'b0;
+      free_done_q[c]     = 1'b0;
+      free_clear_q[c]    = 1'b0;
+    end
     ref_round_q        = 1'b0;
     ref_granted        = 0;
     ref_forfeited      = 0;
@@ -1005,6 +1033,7 @@ module sched_bench
     drive_sequencer(h);
     drive_pipeline(h);
     drive_bank_s(h);
+    check_free();
     track_occupancy();
     check_accounting(h);
     if (abort_queue_now >= 0) begin
@@ -1840,6 +1869,74 @@ module sched_bench
   endtask
 
   // ---------------------------------------------------------------------------
+  // Context free timing
+  // ---------------------------------------------------------------------------
+  // A finished context is clear once its status is released and no pass,
+  // take, drain or restore of its job is under way. It must show FREE in the
+  // next cycle and not before. A held copy ends with its job, so none is
+  // tracked. Any cancel holds every free from the cycle before its pulse, so
+  // a clear cycle is judged one cycle later.
+  task automatic check_free();
+    bit   cancel;
+    bit   take;
+    tag_t take_owner;
+    bit   restore;
+    tag_t restore_owner;
+    bit   inflight;
+    bit   released;
+    bit   clear;
+    tag_t owner;
+
+    cancel = s_cancel_drain || s_cancel_restore;
+
+    // Frees due now
+    for (int c = 0; c < NUM_CTX; c++) begin
+      if (free_clear_q[c] && !cancel) begin
+        seen_free++;
+        check(ctx_info[c].state == CTX_FREE, $sformatf(
+              "context %0d not freed in the cycle after its job was clear", c));
+      end else if (free_done_q[c]) begin
+        check(ctx_info[c].state != CTX_FREE, $sformatf(
+              "context %0d freed while its job was not clear", c));
+      end
+    end
+
+    // Bank S from its handshakes
+    take          = free_take_q || (pass_start && pass_cmd.s_take_b);
+    take_owner    = free_take_q ? free_take_tag_q : free_last_tag_q;
+    restore       = free_restore_q || restore_valid;
+    restore_owner = restore_valid ? restore_tag : free_restore_tag_q;
+
+    for (int c = 0; c < NUM_CTX; c++) begin
+      inflight = free_inflight_q[c] || (pass_start && int'(pass_cmd.tag.ctx) == c);
+      released = free_released_q[c] || (release_valid && int'(release_ctx) == c);
+      clear = 1'b0;
+      if (ctx_info[c].state == CTX_DONE && ctx_job[c] >= 0) begin
+        owner = jobs[ctx_job[c]].tag;
+        clear = released && !inflight && !cancel && !(take && take_owner == owner)
+            && !(free_drain_q && free_drain_tag_q == owner) && !(restore && restore_owner == owner);
+      end
+      free_clear_q[c]    = clear;
+      free_done_q[c]     = ctx_info[c].state == CTX_DONE;
+      free_inflight_q[c] = inflight && !(result_valid && int'(result.tag.ctx) == c);
+      free_released_q[c] = released && ctx_info[c].state != CTX_FREE;
+    end
+
+    // Next cycle
+    free_take_q     = take && !s_loaded;
+    free_take_tag_q = take_owner;
+    if (pass_start) free_last_tag_q = pass_cmd.tag;
+    if (s_loaded) begin
+      free_drain_q     = 1'b1;
+      free_drain_tag_q = s_loaded_tag;
+    end else if (drain_done || s_cancel_drain) begin
+      free_drain_q = 1'b0;
+    end
+    free_restore_q     = restore && !restore_done && !s_cancel_restore;
+    free_restore_tag_q = restore_owner;
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Occupancy and fair-share reference
   // ---------------------------------------------------------------------------
   task automatic track_occupancy();
@@ -2224,6 +2321,7 @@ module sched_bench
             && (RATE == 0 || (seen_latency_pick > 0 && seen_hold > 0)),
           "a scheduling case was never reached");
       check(code_holds(0) == 1'b0 || seen_bulk_hold > 0, "no held pass on a code that may hold");
+      check(seen_free > 0, "no context free was timed");
       check(RATE_PERIOD == 0 || seen_rate_change > 1, "the bucket rate never changed");
       check(SECOND_DEPTH < 0 || seen_depth_change == 1, "the bucket depth did not change once");
       check(
@@ -2260,9 +2358,9 @@ module sched_bench
           seen_abort_staged, seen_abort_draining, seen_abort_restoring, seen_abort_flight,
           seen_abort_done, seen_abort_sent, seen_bulk_reserved, seen_reserve_set);
       $display(
-          "sched[%0d ctx %0d queues]: admissions by tier: %0d entitled, %0d displaced (%0d at the credit limit), %0d by key, %0d cycles held for bulk passes",
+          "sched[%0d ctx %0d queues]: admissions by tier: %0d entitled, %0d displaced (%0d at the credit limit), %0d by key, %0d cycles held for bulk passes, %0d frees timed",
           NUM_CTX, NUM_QUEUES, seen_tier[1], seen_tier[2], seen_tier[0], seen_tier[3],
-          seen_bulk_hold);
+          seen_bulk_hold, seen_free);
     end
   endtask
 
