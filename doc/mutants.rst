@@ -99,8 +99,7 @@ lines as have left the table, so the table kept 15 of each until row m24
 came back (section 2.6). It now holds 31 rows, 15 control and 16 datapath.
 Identifiers are never reused. The rows of a later draw are numbered on from
 every row drawn before, including rows that have left the table. The files
-qld_queues,
-qld_share, qld_sched_bank, qld_sched_stall and qld_cnu_stage were split from
+qld_queues, qld_share, qld_sched_bank, qld_sched_stall and qld_cnu_stage were split from
 their parents after the first draw and take part from the second.
 
 2.5 Test Targets
@@ -172,9 +171,10 @@ context from becoming FREE while bank S names its job. That term now lies on
 line 325 of qld_sched_bank.sv, where it compares the hold tag with
 ctx_tag_i[c] and is ORed with the cancel terms into s_busy_o, which qld_sched
 reads for the same release. The row applies the same eq-ne change to that
-compare and keeps its test, top-z64-random. At the first run the row had been
-waived, because its fault only delayed the return of a context to FREE and no
-fixed-seed test saw another effect. It came back listed as survived.
+compare and came back with its test, top-z64-random. At the first run the row
+had been waived, because its fault only delayed the return of a context to
+FREE and no fixed-seed test saw another effect. It came back listed as
+survived, and unit-sched now kills it (section 5.2).
 
 Six further rows (m04, m13, m16, m17, m26 and m30) differ from the RTL of
 e4da1a7 only in blank space, so they stay in the table. Rows m11 and m25 were
@@ -225,6 +225,8 @@ by the cancel term.
    m24                  row,      015a438  Came back on qld_sched_bank.sv with the old text
                         file,              ``|| (hold_q && hold_tag_q == ctx_tag_i[c]) || cancel_any;``
                         old, new           and the new text that has != in place of ==
+   m24                  test      cb6cb49  top-z64-random to unit-sched, whose bench now checks the cycle
+                                           in which a finished context is freed (section 5.2)
    ===================  ========  =======  ==============================================================
 
 3. Runs
@@ -284,7 +286,8 @@ make mutant-prove-ID applies one row to a gate copy of rtl/, keeps an
 unchanged gold copy beside it in OBJ/mutants/ID-eqy-BUILD, and runs eqy with
 dv/mutants/eqy/ID.eqy, or with dv/mutants/eqy/UNIT.eqy where the row has no
 script of its own. The proof uses the parameters of one build of
-dv/builds.mk (z64 by default, layout for qld_cnu, set by MUTANT_PROOF_BUILD).
+dv/builds.mk (z64 by default, layout for qld_cnu and qld_vnu, set by
+MUTANT_PROOF_BUILD).
 MUTANT_RECORD=1 writes equivalent into the status column when the proof
 passes.
 
@@ -292,13 +295,15 @@ Every partition that differs between the design and the mutant must be
 proved by property-directed reachability (abc pdr) from the reset, which is a
 proof without a depth bound. prove.sh compares the gold and gate netlists of
 every partition and fails the row when a partition that differs was proved
-any other way. The environments of qld_out, qld_ctxmem and qld_sched form one
-partition and use pdr alone. The qld_cnu environment has many partitions, and
-eqy stops at the first strategy that decides one. pdr fails on an unchanged
+any other way. The environments of qld_out, qld_ctxmem, qld_sched and
+qld_admit form one partition and use pdr alone. The qld_cnu and qld_vnu
+environments have many partitions, and eqy stops at the first strategy that
+decides one. pdr fails on an unchanged
 partition whose unreset registers start from different values in the two
 copies, so SAT induction of depth 5, in which unknown initial values are
-don't-care, goes first there. A qld_cnu row whose mutant changes a partition
-therefore needs a script of its own that pins pdr to that partition. SAT
+don't-care, goes first there. A qld_cnu or qld_vnu row whose mutant changes
+a partition therefore needs a script of its own that pins pdr to that
+partition (m29.eqy and m35.eqy). SAT
 induction alone is not trusted on a changed partition, because it passed a
 deliberately broken copy of qld_sched.
 
@@ -584,7 +589,7 @@ partitions not equivalent.
 
 Table 9 lists the rows, the result and the check that failed for each killed
 row. Row m24 was not in the table at commit 976d18b, and its line and result
-are those of the run of section 3.3 on commit 08e580c. Rows m32 and m36 were drawn with top-z64-random, which does not read the
+are those of section 5.2, as are the results of m25 and m35. Rows m32 and m36 were drawn with top-z64-random, which does not read the
 performance counters, and they survived it. They were then run against
 top-z64c3-latency-soft, which reads the counters, and were killed there. Their
 test column names that test, and draw.py now maps the counter sections of
@@ -613,8 +618,8 @@ qld_share to it.
    m21  qld_ctxmem.sv:331        datapath  flip-constant        top-z64-reset           equivalent
    m22  qld_out.sv:320           datapath  flip-constant        top-z64-reset           equivalent
    m23  qld_llrmap.sv:105        datapath  drop-reset           top-z64-reset           killed      Assertion a_buf_pointers
-   m24  qld_sched_bank.sv:325    datapath  eq-ne                top-z64-random          survived
-   m25  qld_admit.sv:246         datapath  flip-constant        top-z64-random          waived
+   m24  qld_sched_bank.sv:325    datapath  eq-ne                unit-sched              killed      Context freed after the cycle of rule 4
+   m25  qld_admit.sv:246         datapath  flip-constant        top-z64-random          equivalent
    m26  qld_out.sv:252           datapath  drop-reset           top-z64-reset           equivalent
    m27  qld_vnu.sv:314           datapath  flip-constant        unit-vnu                killed      Flip count against the unit model
    m28  qld_sched.sv:635         datapath  flip-constant        top-z64-bad-desc        killed      ABORTED record with syndrome weight 65535
@@ -624,7 +629,7 @@ qld_share to it.
    m32  qld_share.sv:729         control   invert-condition     top-z64c3-latency-soft  killed      PERF_CYCLES against the cycle count
    m33  qld_sched_bank.sv:123    control   invert-condition     unit-sched              killed      Take of a given-up chase state
    m34  qld_llrmap.sv:252        control   invert-condition     top-z64-sense-faults    killed      Status record against the model
-   m35  qld_vnu.sv:282           datapath  drop-reset           unit-vnu                waived
+   m35  qld_vnu.sv:282           datapath  drop-reset           unit-vnu                equivalent
    m36  qld_share.sv:232         datapath  and-or               top-z64c3-latency-soft  killed      Issue counters disagree
    ===  =======================  ========  ===================  ======================  ==========  ==========================================
 
@@ -648,9 +653,10 @@ run of section 3.4 on the RTL of commit afaaa2a, summed over its rows as
 run.sh prints them, with a proof taken from the record counted as 0. The rows
 ran two at a time, so the sum exceeds the wall-clock time of the run. The
 proof time is that of make mutants-record in the same section, which make
-mutants-ci spends again only on a row whose record no longer matches. The
-waived rows did not run in CI then, and row m24 was not yet back in the table,
-so the column holds no time for them (section 3.4 gives their times).
+mutants-ci spends again only on a row whose record no longer matches. Rows
+m24, m25 and m35 did not run in CI then, so the mutants-ci column holds no
+time for them (section 3.4 gives their run times), and the proof times of m25
+and m35 are those of Table 12.
 
 .. table:: Table 10. Results and mutants-ci time by unit
 
@@ -659,17 +665,17 @@ so the column holds no time for them (section 3.4 gives their times).
    ===============  ====  ======  ==========  ======  ========  ==============  ==============
    qld_intake          7       7           0       0         0             661
    qld_sched           4       4           0       0         0             743
-   qld_admit           2       1           0       1         0              42
+   qld_admit           2       1           1       0         0              42               9
    qld_out             6       1           5       0         0              52           2,401
    qld_ctxmem          1       0           1       0         0               0             178
    qld_llrmap          2       2           0       0         0              79
-   qld_vnu             2       1           0       1         0             196
+   qld_vnu             2       1           1       0         0             196             106
    qld_cnu             1       0           1       0         0               0           1,830
    qld_seq             1       1           0       0         0              42
    qld_queues          1       1           0       0         0             111
    qld_share           2       2           0       0         0              59
-   qld_sched_bank      2       1           0       0         1             959
-   Total              31      21           7       2         1           2,944           4,409
+   qld_sched_bank      2       2           0       0         0             959
+   Total              31      22           9       0         0           2,944           4,524
    ===============  ====  ======  ==========  ======  ========  ==============  ==============
 
 5. Survivors
@@ -684,10 +690,12 @@ compares the unit and its mutant inside a small environment
 (dv/mutants/eqy/UNIT_env.sv) that holds the unit in reset in the first step,
 leaves every input free afterwards (a later reset included), and states only
 what the neighbouring units guarantee. Asynchronous resets are modelled by
-async2sync. For qld_out, qld_ctxmem and qld_sched only the ports of the
+async2sync. For qld_out, qld_ctxmem, qld_sched and qld_admit only the ports of the
 environment are matched, so the unit is compared as one machine from reset.
 For qld_cnu the banks are matched register by register, and the flip delay
-line, the pass totals and their metadata are compared as one machine.
+line, the pass totals and their metadata are compared as one machine. For
+qld_vnu the output stages, their slot metadata and the limit registers are
+compared as one machine, and the other registers are matched by name.
 
 eqy cuts the design into partitions at matched signals, and a matched signal
 is a free input of every partition that reads it. A signal that the
@@ -715,11 +723,19 @@ Table 11 lists what each environment states.
    qld_cnu     acc_meta_i carries no slot in the first cycle after any reset, because it
                comes from the forward metadata registers of qld_perm, which reset to zero on
                the same rst_ni
+   qld_admit   Nothing beyond the reset of the first step. Every input, ctx_info_i and later
+               resets included, is free, and every output is compared in every cycle
+   qld_vnu     v2c_o is compared only while v2c_meta_o carries a slot, and hd_wr_data_o only
+               with hd_wr_valid_o, because the forward rotators of qld_perm load v2c only for
+               a valid slot and qld_ctxmem writes hard decisions only with their valid. Every
+               lane of a valid slot is compared, and every other input is free
    ==========  ===============================================================================
 
 Table 12 gives each proved row, what its fault does, the build and the time of
 its proof at commit e4da1a7 in the run of section 3.3. Row m29 was proved
-later (section 5.2).
+later (section 5.2), and rows m25 and m35 by make mutant-prove-m25 and make
+mutant-prove-m35 on the RTL of commit 015a438 (section 5.3), one core each at
+a load average of 1 to 8.
 
 .. table:: Table 12. Rows proved equivalent
 
@@ -737,9 +753,15 @@ later (section 5.2).
    m22  iss_status_q is 1 for one cycle after reset, but iss_valid_q is 0 then      z64          126
    m26  beats_q keeps its value through reset, but it is loaded before any data     z64          106
         beat is counted
+   m25  adm_tag defaults to all ones, but the default is overwritten whenever       z64            9
+        adm_ctx_q names a context, and adm_ctx_q holds only RESERVED or a
+        first-free index below NUM_CTX from reset
    m29  flips_q keeps its value through reset, but a pass total reads it only       layout       471
         three cycles after it was written, and never before the fourth cycle
         after reset
+   m35  limit_high_q keeps its value through reset, but it is loaded in every       layout       106
+        cycle after reset and read only for the slot in post_meta_q, which is
+        loaded on the same edge and resets to no slot
    ===  ==========================================================================  ======  ========
 
 Each environment was checked against a fault that changes behaviour at an
@@ -749,10 +771,38 @@ qld_ctxmem proof. These checks were not repeated at commit e4da1a7. The
 qld_cnu environment was checked again with dv/mutants/eqy/m29.eqy on the RTL
 of commit 4da5fa0. With its first-cycle rule removed, so that a slot may reach
 the accumulate stage in the first cycle after reset, pdr found the pass totals
-of m29 not equivalent.
+of m29 not equivalent. The qld_admit environment fails make mutant-prove-m11,
+whose fault its test kills, with a pdr counterexample at step 7, and a copy
+whose tag loop skips the reserved context fails at step 3. The qld_vnu
+script fails for m27 (SAT finds its partition not equivalent), for a
+limit compare inverted on line 330 (pdr, step 3) and for a post_meta_q whose
+reset is removed (pdr, step 2). These faults were applied to scratch copies
+and are not in the table.
 
 5.2 Resolved Survivors
 ----------------------
+
+Row m24 inverts the tag compare of the copy that bank S holds. While S holds
+a clean copy of one context's state, every other finished context stays busy
+until that copy is used or cleared, so frees and admissions come late and
+results stay bit-exact. It survived top-z64-random at the first run and again
+when it came back, and on the RTL of commit 015a438 make mutant-m24 found it
+surviving unit-sched (200 seconds), top-latency-admit (139 seconds),
+top-z64-two-ctx (21 seconds) and top-chase-pause-short (26 seconds).
+top-z64c3-latency-soft killed it in 174 seconds by its latency target, at
+1,698 cycles for 7 iterations against a bound of 1,680 (1,540 without the
+fault), with the longest wait of the latency queue for a context up from 4 to
+169 cycles. That margin is small and rests on a performance figure, so the
+qld_sched bench was given a check of the rule itself. It follows bank S from
+the handshakes at the ports of qld_sched (pass starts, s_loaded, drain_done,
+the restore handshake and the two cancel pulses, results and releases) and
+requires a finished context to show FREE in the cycle after its release, its
+last result and every transfer that names its job have cleared, and never
+earlier. Rule 4 of section 4.2 of the microarchitecture document states that
+cycle. The design was not changed, and unit-sched passes on it with every
+free of its five builds checked. make mutant-m24 MUTANT_RECORD=1 kills the row
+with unit-sched in 71 seconds ("context 7 not freed in the cycle after its
+job was clear"), so its test column names unit-sched.
 
 Row m33 is killed by unit-sched on the RTL of commit 976d18b (see the end of
 this section). Row m28 is killed by a test written after the first run, and
@@ -830,10 +880,13 @@ mutant-prove-m29 passed at the layout build in 471 seconds. pdr proved
 pass_totals in 2 seconds, SAT induction proved the other 143 partitions, and
 prove.sh found pass_totals the only changed partition.
 
-5.3 Waivers
------------
+5.3 Former Waivers
+------------------
 
-Rows m25 and m35 are waived.
+No row is waived. Rows m25 and m35 were waived from the first run until
+make mutant-prove-m25 and make mutant-prove-m35 proved them equivalent on the
+RTL of commit 015a438 (Table 12). Their reasons are kept below, because each
+proof rests on the same argument.
 
 Row m25 makes the admission tag of qld_admit default to all ones instead of
 zero. The default is overwritten whenever adm_ctx_q names a context. adm_ctx_q
@@ -844,13 +897,21 @@ register-by-register proof cannot see that and fails on values of adm_ctx_q at
 or above NUM_CTX. The proof of qld_sched as one machine from reset, which
 settled the row at the first run, did not finish in 56 minutes at the z64
 build once qld_sched held qld_share, qld_sched_bank and qld_sched_stall.
-qld_admit has no proof environment of its own yet. No test at the ports can
-see the default.
+No test at the ports can see the default. The proof now compares qld_admit
+alone as one machine from reset (dv/mutants/eqy/qld_admit_env.sv), at the z64
+build, whose two contexts leave the most values of adm_ctx_q unreachable.
+The same proof also passed at the z64c3 and default builds (22 and 252
+seconds, not recorded).
 
 Row m35 removes the reset of limit_high_q in qld_vnu. The register is loaded
 in every cycle out of reset, and it is read only for the slot in post_meta_q,
 which is loaded on the same clock edge and resets to no slot, so the value it
-holds through a reset is never used. qld_vnu has no proof environment. A first
-environment that compared the unit as one machine from reset at the layout
-build ended in a counterexample that yosys-witness could not convert into a
-trace, so it was not kept.
+holds through a reset is never used. A first environment that compared the
+unit as one machine from reset at the layout build ended in a counterexample
+that yosys-witness could not convert into a trace, so it was not kept. The
+proof now uses dv/mutants/eqy/m35.eqy, which leaves the output stages, their
+slot metadata and the limit registers unmatched and pins pdr to that
+partition (output_stages, 24 seconds of pdr), while SAT induction takes the
+72 unchanged partitions. The widths involved do not depend on Z, and the
+layout build has the default MSG_W of 5. The same proof passed at the z64
+build in 576 seconds (not recorded).
