@@ -239,6 +239,19 @@ TOP_ARGS_z64c3-latency-soft := --code r889_z64.qct --queues 3 --latency-queues 2
                                --latency-gap 200:2500 --bucket-rate 128 --bucket-depth 4096 \
                                --latency-target --perf --assert-targets --name soft-ci --seed 199
 
+# Latency jobs submitted from 4 cycles before to 12 cycles after the status
+# beat of the latency job before, so the reserved context changes hands at
+# once. Queue 2 ends UNCORRECTABLE with a status beat alone and queue 3
+# corrects, and the two take turns. Bulk queue 0 runs SOFT3 jobs to the cap of
+# 60 and queue 1 SOFT1 jobs that correct and reload.
+TOP_NAMES   += z64c3-latency-loop
+TOP_BIN_z64c3-latency-loop  := $(TB_SIM_Z64C3)
+TOP_ARGS_z64c3-latency-loop := --code r889_z64.qct --queues 4 --latency-queues 2,3 \
+                               --queue-jobs 6,240,240,240 --queue-sense 3,1,0,0 \
+                               --queue-rber 2.6e-2,4e-3,2e-2,1e-3 --queue-cap 60,60,3,20 \
+                               --latency-loop -4:12 --bucket-rate 256 --bucket-depth 4096 \
+                               --latency-target --perf --assert-targets --name loop-ci --seed 251
+
 # build z64c3
 TOP_NAMES   += z64c3-random
 TOP_BIN_z64c3-random    := $(TB_SIM_Z64C3)
@@ -519,6 +532,17 @@ TARGET_ARGS_latency-restore := --code r889.qct --queues 4 --latency-queues 3 --q
                                --latency-gap 600:600 --latency-sweep 8:144 --bucket-rate 256 \
                                --bucket-depth 4096 --latency-tokens --latency-target --perf \
                                --name restore --seed 211
+
+# The CI loop case at full size, with offsets from 16 cycles ahead of the
+# status beat to 160 after it and three bulk contexts, two of them on SOFT3
+# jobs run to the cap of 60
+TARGET_NAMES += latency-loop
+TARGET_BIN_latency-loop  := $(OBJ)/qld_sim
+TARGET_ARGS_latency-loop := --code r889.qct --queues 5 --latency-queues 3,4 \
+                            --queue-jobs 4,4,180,177,177 --queue-sense 3,3,1,0,0 \
+                            --queue-rber 2.6e-2,2.6e-2,4e-3,2e-2,1e-3 --queue-cap 60,60,60,3,20 \
+                            --latency-loop -16:160 --bucket-rate 256 --bucket-depth 4096 \
+                            --latency-target --perf --name loop --seed 257
 
 # The reserve cleared under four bulk SOFT3 jobs at cap 60, so a bulk job
 # takes the highest context, then set again. SCHED_STATUS must rise once that

@@ -51,6 +51,7 @@ bool Bench::desc_eligible(int queue) const {
   if (options_.closed_loop >= 0 && (outstanding_[queue] > 0 || cycle_ < release_[queue])) {
     return false;
   }
+  if (options_.latency_loop && is_latency(queue) && !loop_due(queue)) return false;
   if (is_latency(queue) && toggle_ != ToggleState::OFF && toggle_ != ToggleState::SHOWN) {
     return false;
   }
@@ -88,6 +89,11 @@ void Bench::drive_desc() {
   if (desc_job_ == NO_JOB && phantom_left_ > 0 && fault_rng_.below(256) == 0) {
     present_phantom();
     phantom_counted_ = true;
+  }
+  // a latency job due on the loop goes ahead of the random pick and the gap
+  for (size_t i = 0; i < options_.latency_queues.size() && options_.latency_loop; ++i) {
+    const int queue = options_.latency_queues[i];
+    if (desc_job_ == NO_JOB && desc_eligible(queue)) desc_job_ = pending_[queue].front();
   }
   if (desc_job_ == NO_JOB && !(options_.gap > 0.0 && timing_rng_.uniform() < options_.gap)) {
     int eligible[MAX_QUEUES];
@@ -183,6 +189,7 @@ void Bench::sample_desc() {
     for (int c = 0; c < build_.num_ctx; ++c) bulk += ctx_job_[c] >= 0 && !jobs_[ctx_job_[c]].latency;
     job.contended = bulk == build_.num_ctx - 1;
   }
+  if (job.latency && options_.latency_loop) loop_accepted(job);
 }
 
 // Directed case: sense requests are held, so queue full_queue fills to eight
@@ -590,6 +597,9 @@ void Bench::sample_sink() {
     if (queue < options_.queues && output_ptr_[queue] < accepted_[queue].size()) {
       Job& job = jobs_[accepted_[queue][output_ptr_[queue]]];
       if (job.id == id && job.presented_cycle == UINT64_MAX) job.presented_cycle = cycle_;
+      if (job.id == id && ((user >> 8) & 1) && job.status_cycle == UINT64_MAX) {
+        job.status_cycle = cycle_;
+      }
     }
   }
 

@@ -174,6 +174,7 @@ void Bench::reset_in_traffic() {
       job.abort_cycle     = 0;
       job.abort_class     = -1;
       job.presented_cycle = UINT64_MAX;
+      job.status_cycle    = UINT64_MAX;
       job.leftover.clear();
       job.out_bits.clear();
       again.push_back(job.index);
@@ -833,6 +834,7 @@ int Bench::report() {
   report_reserve();
   report_class_changes();
   report_bucket();
+  report_loop();
   if (worst) {
     std::printf(
         "qld_sim: latency class: %d jobs into an idle queue, worst %llu cycles at %d iterations, "

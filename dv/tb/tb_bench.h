@@ -250,6 +250,12 @@ struct Options {
   int debt_limit           = -1;
   int share_grace          = -1;
 
+  // latency jobs submitted on the status beat of the one before, offsets
+  // stepping from loop_low to loop_high cycles
+  bool latency_loop = false;
+  int loop_low      = 0;
+  int loop_high     = 0;
+
   // token bucket rewritten in mid-traffic, -1 leaves a register as it is
   struct BucketChange {
     uint64_t cycle    = 0;
@@ -334,6 +340,14 @@ struct Job {
   int abort_class           = -1;
   uint64_t presented_cycle  = UINT64_MAX;
   std::vector<BeatPlan> leftover;
+
+  // latency loop: first cycle the status beat shows, the job submitted on
+  // the status of this one, and the offset it was planned at
+  uint64_t status_cycle = UINT64_MAX;
+  int loop_before       = -1;
+  int loop_planned      = 0;
+  bool loop_job         = false;
+  bool loop_bucket_ok   = false;
 };
 
 // -----------------------------------------------------------------------------
@@ -512,6 +526,14 @@ class Bench {
   int latency_debt() const;
   bool latency_holds_context() const;
   void report_bucket();
+
+  // latency jobs submitted on the status of the one before
+  bool status_presented(const Job& job) const;
+  int loop_offset() const;
+  int loop_next() const;
+  bool loop_due(int queue) const;
+  void loop_accepted(Job& job);
+  void report_loop();
 
   // scheduling trace and directed latency cases
   void watch_schedule();
@@ -779,6 +801,12 @@ class Bench {
   int boundary_with_hold_    = 0;
   int phase_index_           = 0;
   std::array<uint64_t, MAX_QUEUES> phase_release_{};
+
+  // latency loop: the newest loop job of any latency queue, and the loop
+  // jobs so far
+  int loop_last_         = -1;
+  int loop_count_        = 0;
+  int loop_bucket_reads_ = 0;
 
   // activity seen
   int busy_max_     = 0;

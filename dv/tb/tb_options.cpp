@@ -272,6 +272,15 @@ bool schedule_option(const std::string& name, const std::string& value, Options&
   } else if (name == "--latency-phase") {
     ok = to_long(value, number) && number >= 1 && number <= 1000;
     options.latency_phase_step = static_cast<int>(number);
+  } else if (name == "--latency-loop") {
+    const size_t colon = value.find(':');
+    long long low      = 0;
+    ok = colon != std::string::npos && to_long(value.substr(0, colon), low) &&
+         to_long(value.substr(colon + 1), number) && low >= -256 && number >= low &&
+         number <= 100000;
+    options.latency_loop = true;
+    options.loop_low     = static_cast<int>(low);
+    options.loop_high    = static_cast<int>(number);
   } else if (name == "--latency-sweep") {
     ok = parse_range(value, options.latency_sweep_step, options.latency_sweep_span);
   } else if (name == "--reserve") {
@@ -414,6 +423,14 @@ void print_usage() {
       "                          the previous one finished (MIN from --latency-gap)\n"
       "  --latency-tokens        release a latency job only once BUCKET_LEVEL holds one pass\n"
       "                          of its code\n"
+      "  --latency-loop LOW:HIGH the jobs of all latency queues form one stream in job order,\n"
+      "                          each going on the descriptor port OFFSET cycles after the first\n"
+      "                          cycle in which the status beat of the one before shows on the\n"
+      "                          output, OFFSET stepping from LOW to HIGH job by job. A negative\n"
+      "                          OFFSET -K sends it once K data beats of that packet are left.\n"
+      "                          The first goes once every bulk context holds a bulk job. Every\n"
+      "                          one must meet the latency bound, and a BUCKET_LEVEL read at its\n"
+      "                          acceptance must show that the bucket held a pass\n"
       "reserve and share assertion:\n"
       "  --reserve 0|1           SCHED_CTRL reserve bit, written before any queue is enabled\n"
       "                          (default leaves the reset value, 1)\n"
@@ -756,6 +773,21 @@ bool parse_options(int argc, char** argv, Options& options, std::string& error) 
                      [](const Options::BucketChange& a, const Options::BucketChange& b) {
                        return a.cycle < b.cycle;
                      });
+  }
+  if (options.latency_loop) {
+    if (options.latency_queues.empty() || options.bucket_rate < 0 || options.bucket_depth < 0) {
+      error = "--latency-loop needs --latency-queues, --bucket-rate and --bucket-depth";
+      return false;
+    }
+    if (options.latency_gap_max > 0 || options.closed_loop >= 0 || options.latency_tokens ||
+        options.latency_phase_step > 0 || options.reserve_toggle > 0 || options.reserve == 0 ||
+        !options.class_changes.empty() || !options.bucket_changes.empty() ||
+        !options.reset_at.empty() || options.full_queue >= 0 || options.aborts > 0) {
+      error = "--latency-loop does not mix with --latency-gap, --closed-loop, --latency-tokens, "
+              "--latency-phase, --reserve-toggle, --reserve 0, --class-change, --bucket-change, "
+              "--reset-at, --full-queue or --aborts";
+      return false;
+    }
   }
   if (options.share_bulk_only && options.share_window == 0) {
     error = "--share-classes needs --share-window";
