@@ -802,7 +802,13 @@ earlier. Rule 4 of section 4.2 of the microarchitecture document states that
 cycle. The design was not changed, and unit-sched passes on it with every
 free of its five builds checked. make mutant-m24 MUTANT_RECORD=1 kills the row
 with unit-sched in 71 seconds ("context 7 not freed in the cycle after its
-job was clear"), so its test column names unit-sched.
+job was clear"), so its test column names unit-sched. The top-level test
+top-z64c3-latency-loop, written later from the interface specification, also
+kills it (make mutant-m24 with that test in a scratch copy of the table). Its
+latency jobs are accepted at the status beat of the job before, and with the
+fault the sense request of such a job came 134 to 777 cycles after
+acceptance, against at most 9 without it, so 42 of 480 jobs missed the bound,
+the worst by 641 cycles.
 
 Row m33 is killed by unit-sched on the RTL of commit 976d18b (see the end of
 this section). Row m28 is killed by a test written after the first run, and

@@ -196,6 +196,16 @@ checks follow from section 8.2 of the interface specification:
   accepted. That job must be accepted within its release gap and 256 cycles
   of polling, and it must meet the latency bound from its acceptance.
 
+With --latency-loop L:H the jobs of every latency queue form one stream in
+job order. The first waits until every bulk context holds a bulk job, and
+each later job goes on the descriptor port at an offset from the first cycle
+in which the status beat of the job before shows, stepping from L to H by one
+cycle a job. A negative offset -K sends the job once K data beats of the
+packet before are left, or at the status beat of a packet that has none. The
+offset seen at acceptance must equal the planned one, a BUCKET_LEVEL read at
+every acceptance must show a pass of slots less the refill since, and every
+job must meet the latency bound from its acceptance.
+
 A run with --assert-targets exits with status 2 when targets were missed and
 every other check passed, and with status 1 on any functional error. Each
 make target-* rule runs its scenario that way through dv/run_target.sh. A
@@ -342,6 +352,10 @@ dv/builds.mk. Table 5 lists them.
                                     force, latency slots of every span within the bucket's
                                     allowance, priority regained after a rate of 0 is raised,
                                     latency bound asserted
+   top-z64c3-latency-    z64c3      Two hard latency queues in one stream, each job accepted
+   loop                             from 4 cycles before to 12 cycles after the status beat of
+                                    the one before (--latency-loop), bulk SOFT3 and SOFT1 jobs
+                                    at cap 60, latency bound asserted for all 480 jobs
    top-lanes             default    Weight-4 columns on rows 0, 4, 8 and 12 and five rows that
                                     pairwise share columns (any row from every lane)
    top-weights           default    Columns of weight 1, 5, 9 and 20, hold 4
@@ -420,6 +434,8 @@ figures of these targets.
                                 phases of a bulk pass, latency bound
    target-latency-toggle        Reserve cleared and set again under four bulk SOFT3 jobs at cap
                                 60, status bit, admissions and latency bound
+   target-latency-loop          Latency jobs in one stream, each accepted from 16 cycles before
+                                to 160 cycles after the previous status beat, latency bound
    ===========================  ==================================================================
 
 5. Formal Proofs

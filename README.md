@@ -147,6 +147,7 @@ galois and NumPy. The CI test commands are
 make -j8 --output-sync=target lint elab
 make test JOBS=8
 make -k -j4 mutants-ci JOBS=8
+make mutants-counts
 make -k -j8 formal-ci
 ```
 
@@ -164,7 +165,7 @@ outside CI because of their length:
 | make mutants-record | The equivalence proofs of the mutant table, written to dv/mutants/proofs.tsv. make mutants-ci proves again only a row whose record no longer matches the tree |
 | make fer | FER of the model against the sum-product decoder |
 | make share-model | The pass-level model of the fair-share rules over every share scenario (doc/share_model.rst) |
-| make synth, make synth-layout, make synth-UNIT | Synthesis and timing before placement, of qld_top at the default and layout builds and of one unit at the default build. SYN_HIER=1 keeps the module hierarchy through synthesis |
+| make synth, make synth-layout, make synth-UNIT | Synthesis and timing before placement, of qld_top at the default and layout builds and of one unit at the default build. SYN_HIER=1 keeps the module hierarchy through synthesis, and SYN_ABC_AREA=1 maps with the flow's area script |
 | make pnr, make pnr-UNIT | Unit layouts at the layout build (qld_cnu at layout_rows4), every unit and then make gls, or one unit |
 | make gls, make gls-top | The make synth-layout netlist in Icarus, reset from X and a top-level test against the model |
 
@@ -203,7 +204,7 @@ RTL, and the share figures of the Z = 64 builds come from make test.
 | RBER at FER 1e-2, soft3, model against sum-product | 1.794e-2 against 1.937e-2 (ratio 0.926) | within 8% | make fer |
 | Formal proofs at small sizes | qld_queues, qld_out, qld_ctxmem and qld_share (credit with limits, grace and forgiven debt) proved by k-induction, qld_sched bounded at 24 cycles (1,870 s on the present RTL), the carry-save credit totals bounded at 7 cycles, every cover reached and every broken copy caught | every task decided | make formal, make formal-ci (doc/verification.rst, section 5) |
 | Code coverage per unit, CI test list | 100% of lines and of branches in every unit, with 6 excluded ranges and lines, each with its reason, and every functional cover point hit, on the present RTL | 90% of lines and of branches in every unit | make coverage (doc/verification.rst, section 6) |
-| Mutants, 30 one-line RTL faults | 21 killed, 7 proved equivalent, 2 waived (reasons in doc/mutants.rst), none surviving | every row killed or proved equivalent, at most two waived | make mutants, make mutants-ci (doc/mutants.rst) |
+| Mutants, 31 one-line RTL faults (30 drawn and one that came back on its moved line) | 22 killed, 9 proved equivalent by eqy, none waived or surviving | every row killed or proved equivalent, at most two waived | make mutants-ci, make mutants-counts (doc/mutants.rst) |
 | CI run on a fresh clone | passed on a fresh clone with an empty HOME, pinned to two cores of a shared machine, in 2,567 s: make lint elab 82 s, make test 1,778 s (78 tests passed, 4 known failures), make mutants-ci 640 s (21 rows killed, 7 proofs from the record), make formal-ci 67 s | under an hour on two cores, and the requirements' aim of half an hour (missed, known issue 26) | bash .ci/run (doc/verification.rst, section 6.4) |
 | Full-size synthesis at 450 MHz, before placement, tree before the scheduler rework | 3,087,145 cells, 376,703 flops, 374 macros, worst WC setup slack +455.8 ps. Three runs on the present RTL were stopped before the end, the last two in ABC (known issue 13) | no negative slack | make synth (doc/synthesis.rst, section 3.1) |
 | qld_sched alone at the default build, before placement | 71,470 cells, 7,771 flops, worst WC setup slack +72.1 ps (pass_result_i to at_cap_q), with BUCKET_RATE and BUCKET_DEPTH registered beside the token bucket | no negative slack | make synth-sched (doc/synthesis.rst, section 3.5) |
