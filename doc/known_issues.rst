@@ -146,6 +146,13 @@ names the make target that measured it.
                                                           2,567 s pinned to two cores, most of it in the harness builds and
                                                           the tests of make test (verification plan, section 6.4), and make
                                                           coverage is not part of it (item 22)
+   27   The latency bound does not say when a job         The interface specification (section 8.5) counts the bound from
+        queued behind another latency job starts          acceptance for any job accepted while SCHED_STATUS bit 0 reads 1,
+                                                          which includes a job accepted while another latency job holds
+                                                          the reserved context and cannot start. top-z64c3-latency-loop
+                                                          accepts jobs at most 4 cycles before the status beat of the job
+                                                          ahead (make target-latency-loop 16) and meets the bound, and a
+                                                          loop whose BUCKET_RATE lets the bucket run dry is not tested
    ===  ================================================  ==================================================================
 
 2. Fair Share
