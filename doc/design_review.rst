@@ -202,9 +202,9 @@ the team's run included (400 CORRECTED, 556,648 cycles).
    9    make synth on the tree before the scheduler rework: 472,064 logical and 720,896 macro bits per
         context
    10   make pnr-UNIT at the layout build (Z = 16, MAX_ROWS = 8): qld_vnu and qld_seq pass on RTL equal
-        to the present tree's, qld_perm, qld_out and qld_llrmap on RTL unchanged since their runs, and
-        qld_intake passed on the tree before the scheduler rework. On the present RTL qld_sched passed
-        (+61.9 ps setup at WC, +28.2 ps hold at BC), qld_ctxmem reached detailed route and qld_cnu (at
+        to the present tree's, and qld_perm, qld_out and qld_llrmap on RTL unchanged since their runs.
+        On the present RTL qld_sched passed (+61.9 ps setup at WC, +28.2 ps hold at BC), qld_intake
+        passed (+297.7 ps, +36.2 ps), qld_ctxmem reached detailed route and qld_cnu (at
         MAX_ROWS 4) global route, and neither of the two finished, so make pnr has not passed (known
         issues, item 19). make synth-layout on the present RTL: 189,714 cells and +465.7 ps setup at WC before
         placement, and make gls-top and make gls passed on its netlist.

@@ -105,8 +105,7 @@ names the make target that measured it.
                                                           reached global route with +288.0 ps setup and +30.0 ps hold slack
                                                           and was stopped for memory (make pnr-cnu). Their detailed routes
                                                           need about 9 GB and more than 10 GB beside other runs on the 23 GB
-                                                          machine. qld_intake has not been laid out since the scheduler
-                                                          rework
+                                                          machine
    20   qld_cnu is laid out at MAX_ROWS 4                 qld_cnu is 72,424 cells at MAX_ROWS 8 (synthesis step of make
                                                           pnr-cnu), too large to route in the memory of the layout machine.
                                                           top-layout-rows4 runs its build on code l420_z16 of weight-3

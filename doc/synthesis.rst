@@ -268,8 +268,9 @@ holds the rework, on a machine shared with other builds, and its worst setup
 path at WC (+67.1 ps) runs from sched_cfg_i into the token bucket level of
 qld_share. qld_sched and qld_ctxmem were run again on commit 2f2e486, whose
 RTL is the present one, and qld_sched once more on commit a9d658f, with the
-same RTL, where it passed. The row of qld_intake is of the tree before the rework, and so are
-the logic of the qld_seq run and the rows of 76325d2. 76325d2
+same RTL, where it passed. qld_intake was laid out again on commit 015a438,
+whose RTL is the present one, and passed. The logic of the qld_seq run and
+the rows of 76325d2 are of the tree before the rework. 76325d2
 adds the hold margin of section 2 to syn/config.mk, and 07eeaed lays out
 qld_seq at 40% and qld_cnu at build layout_rows4. make pnr as a whole has not
 been run, and its summary has not been produced. Slack is in picoseconds,
@@ -286,6 +287,7 @@ after detailed route with extracted parasitics.
    qld_sched   2f2e486  Global route    -            -    -         -        -         -
    qld_sched   a9d658f  Passed          28,869       0    +61.9     +31.3    +654.0    +28.2
    qld_intake  4da5fa0  Passed          15,994       0    +291.4    +20.2    +736.6    +25.0
+   qld_intake  015a438  Passed          16,752       0    +297.7    +43.6    +738.6    +36.2
    qld_ctxmem  2f2e486  Detailed route  -            -    -         -        -         -
    qld_perm    4da5fa0  Passed          10,888       0    +976.5    +0.5     +1276.6   +12.1
    qld_seq     afaaa2a  Passed          11,257       0    +360.1    +41.2    +633.6    +28.3
@@ -336,6 +338,7 @@ and from the log of the running step.
                                min
    qld_sched   24,943  none    1 h 20 min        8.7 GB
    qld_intake  13,181  none    34 min            5.3 GB
+   qld_intake  13,747  none    38 min            5.8 GB
    qld_ctxmem  21,043  21      Stopped at 2 h    9.1 GB so far
                                42 min
    qld_perm     8,041  none    42 min            3.8 GB
