@@ -505,8 +505,8 @@ In the run of .ci/run on two cores given in the verification plan (section
 6.4, Table 14), make -k -j2 mutants-ci took 718 seconds (1,398 CPU seconds),
 with all 21 rows killed and the seven proofs taken from the record.
 
-Running the waived rows and row m24 adds three rows to every CI run. Each was
-run once on the RTL of commit 015a438 with make -j2 JOBS=2 mutant-ID, one row
+Rows m24, m25 and m35 were first run in CI as waived or survived rows
+against their tests. Each was run once on the RTL of commit 015a438 with make -j2 JOBS=2 mutant-ID, one row
 at a time, on the shared 8-core machine at a load average of 5 to 8. The z64
 harness and the qld_vnu testbench had first been built in the same build
 folder with ccache, as make test does in CI. That build folder lay one level
@@ -517,7 +517,7 @@ are therefore longer than those of a CI run, in which a fault that changes
 only logic misses only the generated file that holds it. The split between
 build and test is taken from the times of the logs that run.sh writes.
 
-.. table:: Table 8. Run time of the waived rows and row m24
+.. table:: Table 8. Run time of rows m24, m25 and m35 against their first tests
 
    ===  ================  ========  ========  =========  ========  =======
    ID   Test              Result    Wall (s)  Build (s)  Test (s)  CPU (s)
@@ -530,6 +530,10 @@ build and test is taken from the times of the logs that run.sh writes.
 The tests themselves took 21 of the 279 seconds, and the rest was
 compilation. In the run of make mutants-ci in section 3.3, whose copies also
 hit the objects of earlier copies, the same rows took 21, 16 and 34 seconds.
+
+Since then m24 runs against unit-sched, whose copy took 71 seconds in a
+build folder of its own, and m25 and m35 are taken from the proof record, so
+CI runs one row more than before.
 
 4. Results
 ==========
