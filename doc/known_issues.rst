@@ -69,9 +69,11 @@ names the make target that measured it.
    12   A code-table read can wait about one pass         The sequencer grants table access only between its slot fetches,
                                                           so a read of the table of an enabled code slot can wait up to
                                                           about 297 cycles
-   13   make synth at full size has not finished on the   Three runs on the present RTL were stopped, the last two in ABC
-        present RTL                                       after 1 h 31 min (flat) and 2 h 55 min (SYN_HIER=1, still on
-                                                          qld_cnu), so the full-size figures are of the tree before the
+   13   make synth at full size has not finished on the   Four runs on the present RTL ended in ABC. Three were stopped, the
+        present RTL                                       longest after 3 h 22 min, and in the fourth (SYN_HIER=1
+                                                          SYN_ABC_AREA=1) the kernel killed the ABC process of qld_cnu at
+                                                          16.5 GB beside 7.6 GB of Yosys on the 23 GB machine, so the
+                                                          full-size figures are of the tree before the
                                                           scheduler rework (3,087,145 cells, +455.8 ps at WC). On the present
                                                           RTL make synth-layout gives +465.7 ps and make synth-sched +72.1 ps
                                                           before placement (synthesis results, section 3.1)

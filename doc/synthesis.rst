@@ -159,9 +159,14 @@ was stopped 9 min later, because the two runs and a unit layout left too
 little memory for both. The run of make synth SYN_HIER=1 reached ABC after
 1 h 10 min, mapped qld_admit in a minute and was still mapping qld_cnu, whose
 gate netlist of 221 MB is most of the block, 1 h 44 min later, when it was
-stopped 2 h 55 min after its start so that the tree could be released. No
-figure of the present RTL at full size exists, so Table 3 stays that of
-4da5fa0. The nearest figures of the present RTL are make synth-layout (Table
+stopped 2 h 55 min after its start so that the tree could be released. A
+fourth run, make synth SYN_HIER=1 SYN_ABC_AREA=1 on commit 015a438 (the same
+RTL), mapped with the flow's area script to shorten ABC. It reached ABC after
+1 h 3 min and mapped qld_admit, and the kernel stopped the ABC process of
+qld_cnu for lack of memory 28 min later, at 16.5 GB, while Yosys held another
+7.6 GB of the 23 GB machine. A run at full size therefore needs a machine
+with more memory, or qld_cnu mapped in parts. No figure of the present RTL at
+full size exists, so Table 3 stays that of 4da5fa0. The nearest figures of the present RTL are make synth-layout (Table
 5) and make synth-sched (Table 11). Its timing step now also writes the worst path to and from the owed matrix,
 the pass pick, the bucket debt and level and the admission key, as Table 12
 gives for qld_sched alone. They are taken before placement, with
