@@ -143,8 +143,8 @@ names the make target that measured it.
                                                           of a context from the slang syntax tree and the netlist, writes
                                                           the make pnr summary and prints the paths to and from the named
                                                           scheduler registers, each with its own checks
-   26   CI takes about 43 minutes on two cores            The requirements aim at half an hour for CI. bash .ci/run took
-                                                          2,567 s pinned to two cores, most of it in the harness builds and
+   26   CI takes about 39 minutes on two cores            The requirements aim at half an hour for CI. bash .ci/run took
+                                                          2,346 s pinned to two cores, most of it in the harness builds and
                                                           the tests of make test (verification plan, section 6.4), and make
                                                           coverage is not part of it (item 22)
    27   The latency bound does not say when a job         The interface specification (section 8.5) counts the bound from

@@ -541,11 +541,21 @@ CI runs one row more than before.
 4.1 Runs
 --------
 
-The latest run of the whole table is the make -k -j4 mutants-ci on commit
-08e580c of section 3.3, the first in which the waived rows and row m24 ran.
-Every row listed as killed was killed, the seven proofs were taken from the
-record, the waived rows m25 and m35 survived their tests, and row m24
-survived top-z64-random, so the run failed on m24.
+The latest run of the whole table is that of .ci/run on two cores on commit
+d9e22df (Quinebaug-LDPC Verification, section 6.4). make -k -j2 mutants-ci
+took 603 seconds. Every one of the 22 killed rows was killed, m24 by
+unit-sched in 125 seconds, and the nine proofs were taken from the record.
+make mutants-counts printed the line below and passed.
+
+.. code-block:: text
+
+   mutants: 31 rows, 22 killed, 9 equivalent (9 from the record, 0 proved), 0 waived, 0 failed
+
+Before that, the make -k -j4 mutants-ci on commit 08e580c of section 3.3 was
+the first run in which the waived rows and row m24 ran. Every row listed as
+killed was killed, the seven proofs were taken from the record, the waived
+rows m25 and m35 survived their tests, and row m24 survived top-z64-random,
+so the run failed on m24.
 
 Before that, the latest run of every CI row was that of .ci/run on two cores
 on commit 363fae3 (Quinebaug-LDPC Verification, section 6.4, Table 14), where

@@ -881,6 +881,14 @@ a synthesis and a layout ran on five of the other six cores. It passed in
 known failures), make -k -j2 mutants-ci 640 s (21 rows killed, 7 proofs from
 the record) and make -k -j2 formal-ci 67 s. Its CPU time was not measured.
 
+The latest run was made the same way on commit d9e22df, in which make
+mutants-ci covers all 31 rows of the mutant table and make test holds
+top-z64c3-latency-loop, while a full-size synthesis and a unit layout ran on
+other cores. It passed in 2,346 s: make -j2 lint elab 68 s, make test 1,585 s
+(79 passed and the same 4 known failures), make -k -j2 mutants-ci 603 s (22
+rows killed, 9 proofs from the record, printed by make mutants-counts) and
+make -k -j2 formal-ci 90 s. Its CPU time was not measured.
+
 Four settings keep the run short.
 
 - The __Slow files of the harness hold only code that runs once per run, such

@@ -205,7 +205,7 @@ RTL, and the share figures of the Z = 64 builds come from make test.
 | Formal proofs at small sizes | qld_queues, qld_out, qld_ctxmem and qld_share (credit with limits, grace and forgiven debt) proved by k-induction, qld_sched bounded at 24 cycles (1,870 s on the present RTL), the carry-save credit totals bounded at 7 cycles, every cover reached and every broken copy caught | every task decided | make formal, make formal-ci (doc/verification.rst, section 5) |
 | Code coverage per unit, CI test list | 100% of lines and of branches in every unit, with 6 excluded ranges and lines, each with its reason, and every functional cover point hit, on the present RTL | 90% of lines and of branches in every unit | make coverage (doc/verification.rst, section 6) |
 | Mutants, 31 one-line RTL faults (30 drawn and one that came back on its moved line) | 22 killed, 9 proved equivalent by eqy, none waived or surviving | every row killed or proved equivalent, at most two waived | make mutants-ci, make mutants-counts (doc/mutants.rst) |
-| CI run on a fresh clone | passed on a fresh clone with an empty HOME, pinned to two cores of a shared machine, in 2,567 s: make lint elab 82 s, make test 1,778 s (78 tests passed, 4 known failures), make mutants-ci 640 s (21 rows killed, 7 proofs from the record), make formal-ci 67 s | under an hour on two cores, and the requirements' aim of half an hour (missed, known issue 26) | bash .ci/run (doc/verification.rst, section 6.4) |
+| CI run on a fresh clone | passed on a fresh clone with an empty HOME, pinned to two cores of a shared machine, in 2,346 s: make lint elab 68 s, make test 1,585 s (79 tests passed, 4 known failures), make mutants-ci 603 s (22 rows killed, 9 proofs from the record, all 31 rows counted by make mutants-counts), make formal-ci 90 s | under an hour on two cores, and the requirements' aim of half an hour (missed, known issue 26) | bash .ci/run (doc/verification.rst, section 6.4) |
 | Full-size synthesis at 450 MHz, before placement, tree before the scheduler rework | 3,087,145 cells, 376,703 flops, 374 macros, worst WC setup slack +455.8 ps. Four runs on the present RTL ended in ABC, the last when ABC ran out of memory on qld_cnu (known issue 13) | no negative slack | make synth (doc/synthesis.rst, section 3.1) |
 | qld_sched alone at the default build, before placement | 71,470 cells, 7,771 flops, worst WC setup slack +72.1 ps (pass_result_i to at_cap_q), with BUCKET_RATE and BUCKET_DEPTH registered beside the token bucket | no negative slack | make synth-sched (doc/synthesis.rst, section 3.5) |
 | RAM per context, tree before the scheduler rework | 472,064 logical bits, 720,896 in macros | about 455 Kbit | make synth |
