@@ -192,6 +192,7 @@ RTL, and the share figures of the Z = 64 builds come from make test.
 | The same with BUCKET_DEPTH of one pass | 1,698 cycles at 8 iterations | 1,840 | make target-latency-hard-shallow, target-latency-soft-shallow |
 | Latency job admitted while a bank-S restore runs | 1,692 cycles at 8 iterations | 1,840 | make target-latency-restore |
 | Latency job after the reserve is set again | 1,687 cycles at 8 iterations | 1,840 | make target-latency-toggle |
+| Latency jobs in one stream, each accepted from 16 cycles before to 160 cycles after the status beat of the one before | worst 756 cycles at 2 iterations | 880 | make target-latency-loop |
 | Fair share, 3:1 and 1:1 | worst 3.5% and 2.8% off | within 10% | make target-share-two, target-share-even |
 | Fair share, 3:1 with each job submitted 100 cycles after the previous status | worst 5.2% off | within 10% | make target-share-closed |
 | Fair share, 4:2:1:1 with the reserve cleared | worst 9.2% off | within 10% | make target-share-four-open |
