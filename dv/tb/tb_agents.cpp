@@ -589,27 +589,21 @@ void Bench::drive_sink() {
 void Bench::sample_sink() {
   if (!top_->m_axis_tvalid_o) return;
 
-  // first cycle a job's output shows, for the abort outcomes
-  {
-    const uint32_t user = top_->m_axis_tuser_o;
-    const int queue     = (user >> 9) & 0xF;
-    const int id        = (user >> 13) & 0xFFFF;
-    if (queue < options_.queues && output_ptr_[queue] < accepted_[queue].size()) {
-      Job& job = jobs_[accepted_[queue][output_ptr_[queue]]];
-      if (job.id == id && job.presented_cycle == UINT64_MAX) job.presented_cycle = cycle_;
-      if (job.id == id && ((user >> 8) & 1) && job.status_cycle == UINT64_MAX) {
-        job.status_cycle = cycle_;
-      }
-    }
+  const OutUser user = out_user(top_->m_axis_tuser_o);
+  const int beat     = user.beat;
+  const bool status  = user.status;
+  const int queue    = user.queue;
+  const int id       = user.id;
+
+  // first cycle a job's output and its status beat show
+  if (queue < options_.queues && output_ptr_[queue] < accepted_[queue].size()) {
+    Job& job = jobs_[accepted_[queue][output_ptr_[queue]]];
+    if (job.id == id && job.presented_cycle == UINT64_MAX) job.presented_cycle = cycle_;
+    if (job.id == id && status && job.status_cycle == UINT64_MAX) job.status_cycle = cycle_;
   }
 
   if (!top_->m_axis_tready_i) return;
-  const uint32_t user = top_->m_axis_tuser_o;
-  const bool last     = top_->m_axis_tlast_o != 0;
-  const int beat      = user & 0xFF;
-  const bool status   = (user >> 8) & 1;
-  const int queue     = (user >> 9) & 0xF;
-  const int id        = (user >> 13) & 0xFFFF;
+  const bool last = top_->m_axis_tlast_o != 0;
   std::array<uint32_t, AXIS_WORDS> data{};
   for (int w = 0; w < AXIS_WORDS; ++w) data[w] = top_->m_axis_tdata_o[w];
   char text[200];

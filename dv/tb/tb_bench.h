@@ -287,6 +287,23 @@ enum Fault { FAULT_NONE, FAULT_EARLY_TLAST, FAULT_MISSING_TLAST, FAULT_WRONG_PLA
 enum AbortClass { ABORT_FIFO, ABORT_LOADING, ABORT_DECODING, ABORT_HELD, ABORT_STARTED,
                   ABORT_CLASSES };
 
+// Fields of m_axis_tuser_o
+struct OutUser {
+  int beat    = 0;
+  bool status = false;
+  int queue   = 0;
+  int id      = 0;
+};
+
+inline OutUser out_user(uint32_t user) {
+  OutUser fields;
+  fields.beat   = static_cast<int>(user & 0xFF);
+  fields.status = ((user >> 8) & 1) != 0;
+  fields.queue  = static_cast<int>((user >> 9) & 0xF);
+  fields.id     = static_cast<int>((user >> 13) & 0xFFFF);
+  return fields;
+}
+
 struct StrayBeat {
   int job     = -1;
   uint16_t id = 0;

@@ -19,9 +19,8 @@ namespace tb {
 // against the plan at the end of the run.
 bool Bench::status_presented(const Job& job) const {
   if (!top_->m_axis_tvalid_o) return false;
-  const uint32_t user = top_->m_axis_tuser_o;
-  return ((user >> 8) & 1) && static_cast<int>((user >> 9) & 0xF) == job.queue &&
-         static_cast<int>((user >> 13) & 0xFFFF) == job.id;
+  const OutUser user = out_user(top_->m_axis_tuser_o);
+  return user.status && user.queue == job.queue && user.id == job.id;
 }
 
 // Offset of the next job, one step per job after the first
