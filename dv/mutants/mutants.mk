@@ -59,8 +59,9 @@ MUTANT_RUN_TESTS  := $(filter-out $(addsuffix :%,$(MUTANT_EQUIVALENT)),$(call mu
 MUTANT_RUN        := $(foreach row,$(MUTANT_RUN_TESTS),$(firstword $(subst :, ,$(row))))
 MUTANT_PROVE_LONG := $(call mutant_pick,$(call mutant_rows,equivalent,2),rtl/qld_cnu.sv,mutant_same)
 MUTANT_RUN_LONG   := $(call mutant_pick,$(MUTANT_RUN_TESTS),$(OBJ)/qld_sim unit,mutant_long)
-MUTANT_CI         := $(addprefix mutant-prove-,$(MUTANT_PROVE_LONG)) \
-                     $(addprefix mutant-prove-,$(filter-out $(MUTANT_PROVE_LONG),$(MUTANT_EQUIVALENT))) \
+MUTANT_PROVE      := $(addprefix mutant-prove-,$(MUTANT_PROVE_LONG) \
+                       $(filter-out $(MUTANT_PROVE_LONG),$(MUTANT_EQUIVALENT)))
+MUTANT_CI         := $(MUTANT_PROVE) \
                      $(addprefix mutant-,$(MUTANT_RUN_LONG)) \
                      $(addprefix mutant-,$(filter-out $(MUTANT_RUN_LONG),$(MUTANT_RUN)))
 
@@ -80,8 +81,7 @@ MUTANT_PROOFS ?= prove
 mutants-ci: MUTANT_PROOFS = use
 mutants-record: MUTANT_PROOFS = record
 
-mutants-record: $(addprefix mutant-prove-,$(MUTANT_PROVE_LONG)) \
-                $(addprefix mutant-prove-,$(filter-out $(MUTANT_PROVE_LONG),$(MUTANT_EQUIVALENT)))
+mutants-record: $(MUTANT_PROVE)
 
 # One line of counts over the whole table, from the result that each row left
 # in OBJ/mutants/ID/status, then one line for every row that was not killed or
