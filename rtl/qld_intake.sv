@@ -569,6 +569,7 @@ module qld_intake
       sched_cfg_q.quantum      <= QUANTUM_RESET;
       sched_cfg_q.bucket_rate  <= '0;
       sched_cfg_q.bucket_depth <= '0;
+      sched_cfg_q.bucket_fill  <= 1'b0;
       sched_cfg_q.stall_passes <= '0;
       sched_cfg_q.load_timeout <= TIMEOUT_RESET;
       sched_cfg_q.reserve      <= 1'b1;
@@ -576,6 +577,7 @@ module qld_intake
       sched_cfg_q.debt_limit   <= DEBT_LIMIT_RESET;
       sched_cfg_q.grace        <= GRACE_RESET;
     end else if (reg_write) begin
+      sched_cfg_q.bucket_fill <= (reg_sel == REG_BUCKET_DEPTH);
       unique case (reg_sel)
         REG_QUEUE_CFG: begin
           for (int q = 0; q < NUM_QUEUES; q++) begin
@@ -617,6 +619,8 @@ module qld_intake
         REG_SHARE_GRACE:  sched_cfg_q.grace <= pwdata_i[GRACE_W-1:0];
         default:          ;
       endcase
+    end else begin
+      sched_cfg_q.bucket_fill <= 1'b0;
     end
   end
 
@@ -754,6 +758,7 @@ module qld_intake
   `QLD_ASSERT(a_no_write_enabled, ctab_req_o && ctab_write_o |-> !code_cfg_q[ctab_code_o].enable)
   `QLD_ASSERT(a_abort_one_cycle, abort_valid_o |=> !abort_valid_o)
   `QLD_ASSERT(a_abort_in_range, abort_valid_o |-> {1'b0, abort_queue_o} < QUEUE_LIMIT)
+  `QLD_ASSERT(a_fill_with_ready, sched_cfg_o.bucket_fill |-> pready_o && !pslverr_o)
   `QLD_ASSERT(a_irq_matches, irq_o == |(err_q & irq_enable_q))
   `QLD_ASSERT_KNOWN(a_pready_known, pready_o)
   `QLD_ASSERT_KNOWN(a_irq_known, irq_o)

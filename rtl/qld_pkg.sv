@@ -196,6 +196,8 @@ package qld_pkg;
     logic [SHARE_LIMIT_W-1:0] credit_limit;
     logic [TIMEOUT_W-1:0]     load_timeout;
     logic [STALL_W-1:0]       stall_passes;
+    // Strobe, high for one cycle with every BUCKET_DEPTH write
+    logic                     bucket_fill;
     logic [TOKEN_W-1:0]       bucket_depth;
     logic [TOKEN_W-1:0]       bucket_rate;
     logic [QUANTUM_W-1:0]     quantum;

@@ -530,8 +530,9 @@ module qld_share
   // The level is signed and kept in 1/256 slot. Refill and cap come first,
   // then the debit of a latency-class slot, with both outcomes formed in
   // parallel. A debit stops at zero, or at the debt of a job that keeps its
-  // priority, and a level already below that stops only refilling. A new
-  // depth fills the bucket, so latency work has its burst from the start.
+  // priority, and a level already below that stops only refilling. Every
+  // BUCKET_DEPTH write fills the bucket, so latency work has its burst from
+  // the start, and the fill takes the place of a debit in the same cycle.
   // Rate and depth are registered here, so a write to BUCKET_RATE refills
   // at the new rate from the second cycle after it lands, and the refill
   // path starts at flops rather than at the register file.
@@ -554,7 +555,7 @@ module qld_share
   assign floor   = ev_keep_q ? -BUCKET_W'({ev_debt_q, TOKEN_FRAC'(0)}) : '0;
 
   always_comb begin
-    if (sched_cfg_i.bucket_depth != depth_q) begin
+    if (sched_cfg_i.bucket_fill) begin
       level_d = fill;
     end else if (ev_latency_q && debited < floor) begin
       level_d = LEVEL_W'((capped < floor) ? capped : floor);
@@ -665,7 +666,9 @@ module qld_share
   // Totals wrap at 2^32 together, so the identity holds modulo 2^32
   `QLD_ASSERT(a_credit_conserved, granted == charged_sum + forfeited - forgiven + deficit_sum)
   `QLD_ASSERT(a_charged_total, charged_sum == exact_charged_q)
-  `QLD_ASSERT(a_bucket_cap, BUCKET_W'(level_q) <= cap || sched_cfg_i.bucket_depth != depth_q)
+  `QLD_ASSERT(a_depth_with_fill, sched_cfg_i.bucket_depth == depth_q || sched_cfg_i.bucket_fill)
+  `QLD_ASSERT(a_bucket_cap, BUCKET_W'(level_q) <= cap)
+  `QLD_ASSERT(a_bucket_filled, sched_cfg_i.bucket_fill |=> BUCKET_W'(level_q) == cap)
   `QLD_ASSERT_KNOWN(a_order_known, {ctx_ahead_o, queue_ahead_o})
   `QLD_ASSERT_KNOWN(a_tokens_known, tokens_o)
   `QLD_COVER(c_round, round_q)
@@ -674,7 +677,10 @@ module qld_share
   `QLD_COVER(c_bucket_debt, ev_latency_q && ev_keep_q && level_q < 0)
   `QLD_COVER(c_bucket_debt_floor, ev_latency_q && ev_keep_q && debited < floor)
   `QLD_COVER(c_bucket_full, BUCKET_W'(level_q) == cap && cap != '0)
-  `QLD_COVER(c_bucket_refill, sched_cfg_i.bucket_depth != depth_q)
+  `QLD_COVER(c_bucket_refill, sched_cfg_i.bucket_fill && BUCKET_W'(level_q) < BUCKET_W'(fill))
+  `QLD_COVER(
+      c_bucket_refill_same,
+      sched_cfg_i.bucket_fill && sched_cfg_i.bucket_depth == depth_q && BUCKET_W'(level_q) < cap)
 `endif
 
 endmodule

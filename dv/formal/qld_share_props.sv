@@ -36,6 +36,7 @@ module qld_share_props
     input logic                                        ev_issue_q,
     input logic        [   QUEUE_W-1:0]                ev_queue_q,
     input logic signed [   LEVEL_W-1:0]                level_q,
+    input logic        [   TOKEN_W-1:0]                bucket_depth_q,
     input logic                                        ev_latency_q,
     input logic                                        ev_keep_q,
     input logic        [    DEBT_W-1:0]                ev_debt_q
@@ -59,6 +60,12 @@ module qld_share_props
     `QLD_REQUIRE(m_slots_range, code_cfg_i[k].slots <= NSLOT_W'(MAX_SLOTS))
   end
 
+  // qld_intake raises the fill strobe in the cycle in which a BUCKET_DEPTH
+  // write reaches the depth, and the depth resets to 0
+  logic [TOKEN_W-1:0] depth_q;
+
+  `QLD_REQUIRE(m_depth_with_fill, sched_cfg_i.bucket_depth == depth_q || sched_cfg_i.bucket_fill)
+
   // The bounded check of the carry-save totals runs at fixed weights 1 to
   // NUM_QUEUES and the reset quantum, because free credits defeat the solver
 `ifdef QLD_FIXED_CREDIT
@@ -71,18 +78,18 @@ module qld_share_props
   // ---------------------------------------------------------------------------
   // Sums and reference counts
   // ---------------------------------------------------------------------------
-  logic [ PERF_W-1:0] charged_sum;
-  logic [ PERF_W-1:0] deficit_sum;
-  logic [ PERF_W-1:0] charged_snap_sum;
-  logic [ PERF_W-1:0] deficit_snap_sum;
-  logic [ PERF_W-1:0] issued_q;
-  logic [TOKEN_W-1:0] depth_q;
+  logic [PERF_W-1:0] charged_sum;
+  logic [PERF_W-1:0] deficit_sum;
+  logic [PERF_W-1:0] charged_snap_sum;
+  logic [PERF_W-1:0] deficit_snap_sum;
+  logic [PERF_W-1:0] issued_q;
 
   // Bucket of the cycle before, with the debit it took and its floor
   localparam int unsigned FLOOR_W = LEVEL_W + 2;
   localparam logic signed [FLOOR_W-1:0] MAX_DEBT = FLOOR_W'((1 << ITER_W) * MAX_SLOTS) <<< TOKEN_FRAC;
 
   logic                      debit_q;
+  logic                      fill_q;
   logic                      keep_q;
   logic signed [FLOOR_W-1:0] before_q;
   logic signed [FLOOR_W-1:0] floor_q;
@@ -110,13 +117,15 @@ module qld_share_props
       issued_q <= '0;
       depth_q  <= '0;
       debit_q  <= 1'b0;
+      fill_q   <= 1'b0;
       keep_q   <= 1'b0;
       before_q <= '0;
       floor_q  <= '0;
     end else begin
       issued_q <= issued_q + PERF_W'(slot_i.valid);
       depth_q  <= sched_cfg_i.bucket_depth;
-      debit_q  <= ev_latency_q && sched_cfg_i.bucket_depth == depth_q;
+      debit_q  <= ev_latency_q && !sched_cfg_i.bucket_fill;
+      fill_q   <= sched_cfg_i.bucket_fill;
       keep_q   <= ev_keep_q;
       before_q <= level;
       floor_q  <= -(FLOOR_W'(ev_debt_q) <<< TOKEN_FRAC);
@@ -175,8 +184,10 @@ module qld_share_props
   // The bucket stays at or below its depth and above the largest debt. A
   // debit of a job without kept priority stops at zero, and one of a job
   // that keeps it stops at minus its capped passes.
+  `QLD_PROVE(p_depth_copy, bucket_depth_q == depth_q)
   `QLD_PROVE(p_bucket_cap, $signed(tokens_o) <= $signed({2'b00, depth_q}))
   `QLD_PROVE(p_bucket_level, level <= cap)
+  `QLD_PROVE(p_bucket_filled, !fill_q || level == cap)
   `QLD_PROVE(p_bucket_debt, level >= -MAX_DEBT)
   `QLD_PROVE(p_debt_range, ev_debt_q <= DEBT_W'((1 << ITER_W) * MAX_SLOTS))
   `QLD_PROVE(p_debit_no_debt, !(debit_q && !keep_q && before_q >= 0) || level >= 0)
@@ -194,6 +205,7 @@ module qld_share_props
              deficit_q[1] == -DEFICIT_W'(sched_cfg_i.debt_limit) && sched_cfg_i.debt_limit != '0)
   `QLD_REACH(r_bucket_full, level == cap && depth_q != '0)
   `QLD_REACH(r_bucket_drained, level == '0 && depth_q > 16'd2 && sched_cfg_i.bucket_rate != '0)
+  `QLD_REACH(r_bucket_refill, fill_q && before_q < cap && level == cap && depth_q != '0)
   `QLD_REACH(r_bucket_debt, debit_q && keep_q && level < 0 && level == floor_q)
   `QLD_REACH(r_negative_deficit, deficit_o[0][DEFICIT_W-1] && perf_o.granted != '0)
 
@@ -203,26 +215,27 @@ bind qld_share qld_share_props #(
     .NUM_CTX   (NUM_CTX),
     .NUM_QUEUES(NUM_QUEUES)
 ) u_share_props (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .queue_cfg_i (queue_cfg_i),
-    .sched_cfg_i (sched_cfg_i),
-    .code_cfg_i  (code_cfg_i),
-    .ctx_info_i  (ctx_info_i),
-    .slot_i      (slot_i),
-    .tokens_o    (tokens_o),
-    .perf_o      (perf_o),
-    .charged_o   (charged_o),
-    .deficit_o   (deficit_o),
-    .granted     (granted),
-    .forfeited   (forfeited),
-    .forgiven    (forgiven),
-    .charged_q   (charged_q),
-    .deficit_q   (deficit_q),
-    .ev_issue_q  (ev_issue_q),
-    .ev_queue_q  (ev_queue_q),
-    .level_q     (level_q),
-    .ev_latency_q(ev_latency_q),
-    .ev_keep_q   (ev_keep_q),
-    .ev_debt_q   (ev_debt_q)
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .queue_cfg_i   (queue_cfg_i),
+    .sched_cfg_i   (sched_cfg_i),
+    .code_cfg_i    (code_cfg_i),
+    .ctx_info_i    (ctx_info_i),
+    .slot_i        (slot_i),
+    .tokens_o      (tokens_o),
+    .perf_o        (perf_o),
+    .charged_o     (charged_o),
+    .deficit_o     (deficit_o),
+    .granted       (granted),
+    .forfeited     (forfeited),
+    .forgiven      (forgiven),
+    .charged_q     (charged_q),
+    .deficit_q     (deficit_q),
+    .ev_issue_q    (ev_issue_q),
+    .ev_queue_q    (ev_queue_q),
+    .level_q       (level_q),
+    .bucket_depth_q(depth_q),
+    .ev_latency_q  (ev_latency_q),
+    .ev_keep_q     (ev_keep_q),
+    .ev_debt_q     (ev_debt_q)
 );

@@ -246,6 +246,8 @@ module intake_bench
     CV_READ_ONLY,
     CV_ABORT_BAD,
     CV_SHARE_WRITE,
+    CV_DEPTH_SAME,
+    CV_DEPTH_REFUSED,
     CV_COUNT
   } cover_e;
 
@@ -625,7 +627,11 @@ module intake_bench
       R_IRQ_ENABLE:   m_irq_enable = data[4:0];
       R_QUANTUM:      m_sched.quantum = data[15:0];
       R_BUCKET_RATE:  m_sched.bucket_rate = data[15:0];
-      R_BUCKET_DEPTH: m_sched.bucket_depth = data[15:0];
+      R_BUCKET_DEPTH: begin
+        if (data[15:0] == m_sched.bucket_depth) seen[CV_DEPTH_SAME]++;
+        m_sched.bucket_depth = data[15:0];
+        m_sched.bucket_fill  = 1'b1;
+      end
       R_STALL_PASSES: m_sched.stall_passes = data[7:0];
       R_LOAD_TIMEOUT: m_sched.load_timeout = data[19:0];
       R_SCHED_CTRL:   m_sched.reserve = data[0];
@@ -803,7 +809,13 @@ module intake_bench
       return chance(50) ? A_QUEUE_LEVEL + 16'(4 * q) : A_ID + 16'(4 * below(4));
     end else if (pick < 92) begin
       data = value;
-      return chance(60) ? A_QUANTUM + 16'(4 * below(4)) : A_SHARE_LIMIT + 16'(4 * below(3));
+      if (chance(60)) begin
+        s = below(4);
+        // BUCKET_DEPTH, half the time with its current value
+        if (s == 2 && value[31]) data[15:0] = m_sched.bucket_depth;
+        return A_QUANTUM + 16'(4 * s);
+      end
+      return A_SHARE_LIMIT + 16'(4 * below(3));
     end else if (pick < 95) begin
       data = value;
       return A_BUILD + 16'(chance(50) ? 1 + below(3) : 4 * below(20));
@@ -981,6 +993,12 @@ module intake_bench
       pstrb      = apb_strb;
     end
 
+    // A quarter of the BUCKET_DEPTH writes carry a partial strobe and are refused
+    if (apb_setup && apb_write && apb_addr == A_BUCKET_DEPTH && apb_data[30:29] == 2'b00) begin
+      apb_strb = 4'h7;
+      pstrb    = 4'h7;
+    end
+
     // Descriptors, held until taken. Some are aimed at the queue or code
     // slot of the access in its setup cycle, to meet it in one cycle.
     if (!desc_valid || desc_taken) begin
@@ -1094,6 +1112,8 @@ module intake_bench
       check(queue_cfg[q] == m_queue_cfg[q], $sformatf("queue_cfg_o[%0d]", q));
     end
     check(code_cfg == m_code_cfg, "code_cfg_o");
+    check(sched_cfg.bucket_fill == m_sched.bucket_fill, $sformatf(
+          "bucket fill strobe %0d, expected %0d", sched_cfg.bucket_fill, m_sched.bucket_fill));
     check(sched_cfg == m_sched, "sched_cfg_o");
     for (int t = 0; t < LLR_TABLES; t++) check(llr_tables[t] == m_llr[t], "llr_tables_o");
     check(irq == m_irq, $sformatf("irq_o %0d, expected %0d", irq, m_irq));
@@ -1176,6 +1196,7 @@ module intake_bench
       refused = access_refused(target, pwrite, pwdata, pstrb, accepted_code, by_use, by_accept);
       if (by_use) seen[CV_IN_USE_REFUSED]++;
       if (by_accept) seen[CV_IN_USE_BY_ACCEPT]++;
+      if (pwrite && refused && target.name == R_BUCKET_DEPTH) seen[CV_DEPTH_REFUSED]++;
       if (pwrite && !refused && target.name == R_ABORT && accept && in_range
           && int'(desc.queue) == int'(pwdata[3:0])) begin
         seen[CV_ABORT_DESC_DECODE]++;
@@ -1255,8 +1276,9 @@ module intake_bench
     m_err = (m_err & ~err_clear) | err_set;
     if (stray) m_stray_count++;
 
-    m_snapshot_next = 1'b0;
-    m_clear_next    = 1'b0;
+    m_snapshot_next     = 1'b0;
+    m_clear_next        = 1'b0;
+    m_sched.bucket_fill = 1'b0;
     if (decode && pwrite && !refused) apply_write(target, pwdata);
 
     if (!m_irq && |(m_err & m_irq_enable)) seen[CV_IRQ_RISE]++;
