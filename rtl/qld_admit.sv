@@ -74,6 +74,18 @@ module qld_admit
   localparam logic [SHARE_W-1:0] SHARE_RESERVED = SHARE_W'(4 * (NUM_CTX - 1));
   localparam logic [SHARE_W-1:0] SHARE_OPEN = SHARE_W'(4 * NUM_CTX);
 
+  // Bulk pass-overs after which a queue goes ahead of every other tier
+  localparam int unsigned PASS_W = 8;
+  localparam logic [PASS_W-1:0] OVERDUE = 8'd255;
+
+  typedef enum logic [2:0] {
+    TIER_OVERDUE,
+    TIER_RECORD,
+    TIER_ENTITLED,
+    TIER_DISPLACED,
+    TIER_KEY
+  } tier_e;
+
   typedef struct packed {
     logic             found;
     logic [CTX_W-1:0] index;
@@ -98,12 +110,13 @@ module qld_admit
   endfunction
 
   // The winner is the candidate that no other candidate is ahead of
-  function automatic logic [NUM_QUEUES-1:0] queue_wins(input logic [NUM_QUEUES-1:0] cand);
+  function automatic logic [NUM_QUEUES-1:0] queue_wins(
+      input logic [NUM_QUEUES-1:0] cand, input logic [NUM_QUEUES-1:0][NUM_QUEUES-1:0] order);
     logic [NUM_QUEUES-1:0] win;
     for (int i = 0; i < NUM_QUEUES; i++) begin
       win[i] = cand[i];
       for (int j = 0; j < NUM_QUEUES; j++) begin
-        if (j != i && cand[j] && !queue_ahead_i[i][j]) begin
+        if (j != i && cand[j] && !order[i][j]) begin
           win[i] = 1'b0;
         end
       end
@@ -121,6 +134,22 @@ module qld_admit
       end
     end
     return pick;
+  endfunction
+
+  // Round-robin order after queue last: [i][j] set when queue i goes first
+  function automatic logic [NUM_QUEUES-1:0][NUM_QUEUES-1:0] round_robin(
+      input logic [QUEUE_W-1:0] last);
+    logic [NUM_QUEUES-1:0][NUM_QUEUES-1:0] order;
+    logic [NUM_QUEUES-1:0]                 after;
+    for (int i = 0; i < NUM_QUEUES; i++) begin
+      after[i] = QUEUE_W'(i) > last;
+    end
+    for (int i = 0; i < NUM_QUEUES; i++) begin
+      for (int j = 0; j < NUM_QUEUES; j++) begin
+        order[i][j] = (after[i] && !after[j]) || ((after[i] == after[j]) && (i < j));
+      end
+    end
+    return order;
   endfunction
 
   logic [NUM_CTX-1:0] is_free;
@@ -288,41 +317,109 @@ module qld_admit
   end
 
   // ---------------------------------------------------------------------------
+  // Pass-over counts
+  // ---------------------------------------------------------------------------
+  // A bulk queue with a head that can be admitted counts the bulk-path
+  // admissions of other queues, records included, up to OVERDUE.
+  logic [NUM_QUEUES-1:0]             queue_ok;
+  logic [NUM_QUEUES-1:0]             queue_latency;
+  logic [NUM_QUEUES-1:0]             head_record;
+  logic [NUM_QUEUES-1:0]             bulk_ok;
+  logic [NUM_QUEUES-1:0]             adm_any;
+  logic                              bulk_turn;
+  logic [NUM_QUEUES-1:0][PASS_W-1:0] passed_q;
+  logic [NUM_QUEUES-1:0]             overdue;
+
+  for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_queue_ok
+    assign queue_ok[q] = head_valid_i[q] && ((head_reason_i[q] != REASON_NONE)
+                         || (queue_cfg_i[q].enable && code_cfg_i[head_desc_i[q].code].enable));
+    assign queue_latency[q] = queue_cfg_i[q].latency;
+    assign head_record[q] = head_valid_i[q] && (head_reason_i[q] != REASON_NONE);
+    assign adm_any[q] = adm_pend_q && (adm_queue_q == QUEUE_W'(q));
+    assign overdue[q] = (passed_q[q] == OVERDUE);
+  end
+
+  assign bulk_ok   = queue_ok & ~queue_latency;
+  assign bulk_turn = adm_pend_q && !adm_latency_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      passed_q <= '0;
+    end else begin
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        if (!bulk_ok[q] || adm_any[q]) begin
+          passed_q[q] <= '0;
+        end else if (bulk_turn && !overdue[q]) begin
+          passed_q[q] <= passed_q[q] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Round-robin order
+  // ---------------------------------------------------------------------------
+  // The pointers move at the admission and the orders are registered after
+  // them, so both are settled by the next pick.
+  logic [   QUEUE_W-1:0]                 latency_last_q;
+  logic [   QUEUE_W-1:0]                 bulk_last_q;
+  logic [NUM_QUEUES-1:0][NUM_QUEUES-1:0] latency_ahead_q;
+  logic [NUM_QUEUES-1:0][NUM_QUEUES-1:0] bulk_ahead_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      latency_last_q  <= QUEUE_W'(NUM_QUEUES - 1);
+      bulk_last_q     <= QUEUE_W'(NUM_QUEUES - 1);
+      latency_ahead_q <= '0;
+      bulk_ahead_q    <= '0;
+    end else begin
+      if (adm_pend_q && adm_latency_q) begin
+        latency_last_q <= adm_queue_q;
+      end
+      if (bulk_turn) begin
+        bulk_last_q <= adm_queue_q;
+      end
+      latency_ahead_q <= round_robin(latency_last_q);
+      bulk_ahead_q    <= round_robin(bulk_last_q);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Admission pick
   // ---------------------------------------------------------------------------
   // Queue heads and free contexts are judged one cycle ahead of the pick.
   // Those registers lag the popped head and the new context state by one
   // cycle after an admission, and the admission keys of qld_share by two, so
   // picks pause until the admission shows in both.
-  logic        [NUM_QUEUES-1:0] queue_ok;
-  logic        [NUM_QUEUES-1:0] queue_latency;
-  logic        [NUM_QUEUES-1:0] latency_ready;
-  logic                         bulk_waiting;
-  logic                         latency_room;
-  logic                         reserved_open;
-  logic                         reserved_bulk;
-  logic        [   NUM_CTX-1:0] shared_free;
-  ctx_pick_t                    shared_pick;
-  logic        [NUM_QUEUES-1:0] admit_cand;
-  logic        [NUM_QUEUES-1:0] admit_win;
-  queue_pick_t                  queue_pick;
-  logic                         admit_go;
+  logic        [NUM_QUEUES-1:0]                 latency_ready;
+  logic        [   NUM_CTX-1:0]                 ctx_latency;
+  logic                                         latency_held;
+  logic                                         bulk_waiting;
+  logic                                         latency_room;
+  logic                                         reserved_open;
+  logic                                         reserved_bulk;
+  logic        [   NUM_CTX-1:0]                 shared_free;
+  ctx_pick_t                                    shared_pick;
+  logic        [NUM_QUEUES-1:0]                 admit_cand;
+  logic        [NUM_QUEUES-1:0][NUM_QUEUES-1:0] pick_order;
+  logic        [NUM_QUEUES-1:0]                 admit_win;
+  queue_pick_t                                  queue_pick;
+  logic                                         admit_go;
 
-  logic        [NUM_QUEUES-1:0] ready_latency_q;
-  logic        [NUM_QUEUES-1:0] ready_bulk_q;
-  logic        [NUM_QUEUES-1:0] entitled_wait;
-  logic        [NUM_QUEUES-1:0] displaced_wait;
-  logic        [NUM_QUEUES-1:0] bulk_tier;
-  logic        [NUM_QUEUES-1:0] bulk_tier_q;
-  logic                         any_latency_q;
-  logic        [     CTX_W-1:0] latency_ctx_q;
-  logic        [     CTX_W-1:0] bulk_ctx_q;
-
-  for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_queue_ok
-    assign queue_ok[q] = head_valid_i[q] && ((head_reason_i[q] != REASON_NONE)
-                         || (queue_cfg_i[q].enable && code_cfg_i[head_desc_i[q].code].enable));
-    assign queue_latency[q] = queue_cfg_i[q].latency;
-  end
+  logic        [NUM_QUEUES-1:0]                 ready_latency_q;
+  logic        [NUM_QUEUES-1:0]                 ready_bulk_q;
+  logic        [NUM_QUEUES-1:0]                 overdue_wait;
+  logic        [NUM_QUEUES-1:0]                 record_wait;
+  logic        [NUM_QUEUES-1:0]                 entitled_wait;
+  logic        [NUM_QUEUES-1:0]                 displaced_wait;
+  logic        [NUM_QUEUES-1:0]                 bulk_tier;
+  tier_e                                        bulk_level;
+  logic        [NUM_QUEUES-1:0]                 bulk_tier_q;
+  tier_e                                        bulk_level_q;
+  logic                                         bulk_by_key;
+  logic                                         any_latency_q;
+  logic        [     CTX_W-1:0]                 latency_ctx_q;
+  logic        [     CTX_W-1:0]                 bulk_ctx_q;
 
   // The highest context is shared by every class while the reserve is off
   always_comb begin
@@ -332,20 +429,47 @@ module qld_admit
     end
   end
 
-  // While bulk work waits, latency jobs are held to the reserved context so
-  // that a stream of them cannot take every shared context
+  // A context holds a latency job from its admission until it is free again
+  for (genvar c = 0; c < NUM_CTX; c++) begin : g_latency_held
+    assign ctx_latency[c] = !is_free[c] && ctx_info_i[c].latency;
+  end
+
+  assign latency_held = (|ctx_latency) || (adm_pend_q && adm_latency_q);
+
+  // While bulk work waits, latency jobs are held to the reserved context, or
+  // with the reserve off to one context at a time, so that a stream of them
+  // cannot take every shared context
   assign reserved_open = reserve_i && is_free[RESERVED];
-  assign bulk_waiting = |(queue_ok & ~queue_latency);
-  assign latency_room = reserved_open || (!bulk_waiting && (|shared_free));
+  assign bulk_waiting = |bulk_ok;
+  assign latency_room = reserved_open
+                        || ((|shared_free) && (!bulk_waiting || (!reserve_i && !latency_held)));
   assign latency_ready = queue_ok & queue_latency & {NUM_QUEUES{latency_room}};
   assign shared_pick = first_free(shared_free);
 
-  // Bulk tiers: entitled queues with no context, then displaced queues and
-  // waiting queues at the credit limit, then every bulk head by key
-  assign entitled_wait = queue_ok & ~queue_latency & entitled_q & ~holds;
-  assign displaced_wait = queue_ok & ~queue_latency & (displaced_q | (at_limit_i & ~holds));
-  assign bulk_tier      = (entitled_wait != '0) ? entitled_wait
-                        : (displaced_wait != '0) ? displaced_wait : '1;
+  // Bulk tiers, the first that is not empty
+  assign overdue_wait = bulk_ok & overdue;
+  assign record_wait = bulk_ok & head_record;
+  assign entitled_wait = bulk_ok & entitled_q & ~holds;
+  assign displaced_wait = bulk_ok & (displaced_q | (at_limit_i & ~holds));
+
+  always_comb begin
+    if (overdue_wait != '0) begin
+      bulk_tier  = overdue_wait;
+      bulk_level = TIER_OVERDUE;
+    end else if (record_wait != '0) begin
+      bulk_tier  = record_wait;
+      bulk_level = TIER_RECORD;
+    end else if (entitled_wait != '0) begin
+      bulk_tier  = entitled_wait;
+      bulk_level = TIER_ENTITLED;
+    end else if (displaced_wait != '0) begin
+      bulk_tier  = displaced_wait;
+      bulk_level = TIER_DISPLACED;
+    end else begin
+      bulk_tier  = '1;
+      bulk_level = TIER_KEY;
+    end
+  end
 
   // Latency jobs take the reserved context first, so shared ones stay for bulk
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -353,6 +477,7 @@ module qld_admit
       ready_latency_q <= '0;
       ready_bulk_q    <= '0;
       bulk_tier_q     <= '0;
+      bulk_level_q    <= TIER_KEY;
       any_latency_q   <= 1'b0;
       latency_ctx_q   <= '0;
       bulk_ctx_q      <= '0;
@@ -360,14 +485,20 @@ module qld_admit
       ready_latency_q <= latency_ready;
       ready_bulk_q    <= queue_ok & ~queue_latency & {NUM_QUEUES{|shared_free}};
       bulk_tier_q     <= bulk_tier;
+      bulk_level_q    <= bulk_level;
       any_latency_q   <= |latency_ready;
       latency_ctx_q   <= reserved_open ? CTX_W'(RESERVED) : shared_pick.index;
       bulk_ctx_q      <= shared_pick.index;
     end
   end
 
+  // Latency heads and the overdue, record-only and displaced tiers go in
+  // round-robin order, the entitled and key tiers by admission key
+  assign bulk_by_key = (bulk_level_q == TIER_ENTITLED) || (bulk_level_q == TIER_KEY);
+  assign pick_order = any_latency_q ? latency_ahead_q : bulk_by_key ? queue_ahead_i : bulk_ahead_q;
+
   assign admit_cand = any_latency_q ? ready_latency_q : (ready_bulk_q & bulk_tier_q);
-  assign admit_win = queue_wins(admit_cand);
+  assign admit_win = queue_wins(admit_cand, pick_order);
   assign queue_pick = queue_encode(admit_win);
   // The pick registers lag a reserve write by a cycle, so a bulk pick of the
   // highest context is held back by the live bit
@@ -534,6 +665,27 @@ module qld_admit
   `QLD_ASSERT(a_admit_found, |admit_cand |-> queue_pick.found)
   `QLD_ASSERT(a_sreq_stable, sreq_valid_o && !sreq_ready_i |=> sreq_valid_o && $stable(sreq_o))
   `QLD_ASSERT(a_no_admit_over_sreq, admit_valid_o |-> !sreq_valid_o)
+
+  // Pass-over counts and round-robin pointers
+  for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_pass_check
+    `QLD_ASSERT(a_pass_restart, !bulk_ok[q] || adm_any[q] |=> passed_q[q] == '0)
+    `QLD_ASSERT(a_pass_step,
+                bulk_ok[q] && !adm_any[q] && bulk_turn && !overdue[q] |=> passed_q[q] == $past(
+                    passed_q[q] + 1'b1
+                ))
+    `QLD_ASSERT(a_pass_hold,
+                bulk_ok[q] && !adm_any[q] && (!bulk_turn || overdue[q]) |=> $stable(passed_q[q]))
+  end
+  `QLD_ASSERT(a_last_moves, !adm_pend_q |=> $stable(latency_last_q) && $stable(bulk_last_q))
+
+  // With the reserve off, a latency admission picked while a bulk head waited
+  // finds no other context holding a latency job
+  `QLD_ASSERT(a_latency_alone, adm_pend_q && adm_latency_q && $past(!reserve_i && bulk_waiting, 2)
+                               |-> ctx_latency == '0)
+
+  `QLD_COVER(c_overdue_admit, bulk_turn && $past(bulk_level_q == TIER_OVERDUE))
+  `QLD_COVER(c_record_tier, bulk_turn && $past(bulk_level_q == TIER_RECORD))
+  `QLD_COVER(c_latency_shared, adm_pend_q && adm_latency_q && $past(!reserve_i && bulk_waiting, 2))
   `QLD_COVER(c_abort_admit, adm_pend_q && adm_abort)
   `QLD_COVER(c_record_head, adm_pend_q && adm_record_q)
   `QLD_COVER(c_bulk_reserved, adm_pend_q && !adm_latency_q && admit_hot[RESERVED])

@@ -35,6 +35,12 @@ module admit_bench
   localparam int WAIT_LIMIT = 12;
   localparam int MAX_REPORTS = 12;
 
+  // Pass-overs at which a bulk queue is overdue, and the most that a bulk or
+  // a latency-class head can be passed over before its admission
+  localparam int OVERDUE = 255;
+  localparam int BULK_BOUND = OVERDUE + NUM_QUEUES - 2;
+  localparam int LATENCY_BOUND = NUM_QUEUES - 1;
+
   // ---------------------------------------------------------------------------
   // Design under test
   // ---------------------------------------------------------------------------
@@ -121,8 +127,10 @@ module admit_bench
   // ---------------------------------------------------------------------------
   int passed;
   int failed;
-  int seen_tier[4];
+  int seen_tier[6];
   int seen_unowed;
+  int most_bulk_wait;
+  int most_latency_wait;
 
   // Record-only admissions by cause (head DESC, head marked ABORT, abort at
   // the pick, abort at the admission), and the cases where the displaced
@@ -151,15 +159,27 @@ module admit_bench
   // Contexts are FREE, LOADING, DECODING or DONE, each with its queue. Keys
   // stand in for the admission order of qld_share, larger first.
   bit         reserve;
-  ctx_state_e state        [   NUM_CTX];
-  int         owner        [   NUM_CTX];
-  int         heads        [NUM_QUEUES];
-  int         weight       [NUM_QUEUES];
-  bit         latency      [NUM_QUEUES];
-  bit         owed         [NUM_QUEUES];
-  bit         limit        [NUM_QUEUES];
-  int         key          [NUM_QUEUES];
-  bit         ref_displaced[NUM_QUEUES];
+  ctx_state_e state          [   NUM_CTX];
+  int         owner          [   NUM_CTX];
+  int         heads          [NUM_QUEUES];
+  int         weight         [NUM_QUEUES];
+  bit         latency        [NUM_QUEUES];
+  bit         enabled        [NUM_QUEUES];
+  bit         owed           [NUM_QUEUES];
+  bit         limit          [NUM_QUEUES];
+  int         key            [NUM_QUEUES];
+  bit         ref_displaced  [NUM_QUEUES];
+
+  // Round-robin pointers, bulk pass-overs (not saturated) and latency-path
+  // admissions of other queues while a latency head waits, with the cycles
+  // each queue has had a head that can be admitted in its class
+  int         latency_last;
+  int         bulk_last;
+  int         bulk_wait      [NUM_QUEUES];
+  int         latency_wait   [NUM_QUEUES];
+  int         head_age       [NUM_QUEUES];
+  int         admitted_wait;
+  int         admitted_queue;
   int         seen_queue;
   int         seen_ctx;
   int         pend_queue;
@@ -170,8 +190,8 @@ module admit_bench
 
   // Reasons of the waiting descriptors from the head, and the generation of
   // every context. DESC heads name code slot 1, which stays disabled.
-  reason_e    reason       [NUM_QUEUES] [QUEUE_DEPTH];
-  int         generation   [   NUM_CTX];
+  reason_e    reason         [NUM_QUEUES] [QUEUE_DEPTH];
+  int         generation     [   NUM_CTX];
 
   // Queue aborts: the one planned, the one driven now and the one of the last
   // cycle, with the head reasons of the last cycle (the pick of an admission)
@@ -182,18 +202,36 @@ module admit_bench
   int         abort_last;
   int         abort_offset;
   bit         abort_random;
-  reason_e    reason_last  [NUM_QUEUES];
+  reason_e    reason_last    [NUM_QUEUES];
   bit         sreq_due;
   desc_t      sreq_desc;
   tag_t       sreq_tag;
   bit         sreq_stall;
 
-  bit         holds        [NUM_QUEUES];
-  bit         backlogged   [NUM_QUEUES];
-  int         tier         [NUM_QUEUES];
+  bit         holds          [NUM_QUEUES];
+  bit         backlogged     [NUM_QUEUES];
+  int         tier           [NUM_QUEUES];
 
   function automatic bit holding(int c);
     return state[c] == CTX_LOADING || state[c] == CTX_READY || state[c] == CTX_DECODING;
+  endfunction
+
+  // A head can be admitted when it has a reason or its queue is enabled. Good
+  // heads name code slot 0, which stays enabled.
+  function automatic bit head_ok(int q);
+    return heads[q] != 0 && (reason[q][0] != REASON_NONE || enabled[q]);
+  endfunction
+
+  function automatic bit latency_job(int c);
+    return state[c] != CTX_FREE && owner[c] >= 0 && latency[owner[c]];
+  endfunction
+
+  // First candidate after queue last, wrapping at NUM_QUEUES
+  function automatic int round_robin_first(bit cand[NUM_QUEUES], int last);
+    for (int k = 1; k <= NUM_QUEUES; k++) begin
+      if (cand[(last+k)%NUM_QUEUES]) return (last + k) % NUM_QUEUES;
+    end
+    return -1;
   endfunction
 
   // Contexts held and backlog of every queue, then the tiers
@@ -204,7 +242,7 @@ module admit_bench
     bit entitled;
     for (int q = 0; q < NUM_QUEUES; q++) holds[q] = 1'b0;
     for (int c = 0; c < NUM_CTX; c++) if (holding(c) && owner[c] >= 0) holds[owner[c]] = 1'b1;
-    for (int q = 0; q < NUM_QUEUES; q++) backlogged[q] = heads[q] != 0 || holds[q];
+    for (int q = 0; q < NUM_QUEUES; q++) backlogged[q] = (heads[q] != 0 && enabled[q]) || holds[q];
 
     // Eligible bulk queues, and entitled the first B - 1 by weight, then index
     sum = 0;
@@ -218,9 +256,11 @@ module admit_bench
         if (eligible[y] && (weight[y] > weight[q] || (weight[y] == weight[q] && y < q))) ahead++;
       end
       entitled = eligible[q] && ahead < bulk_contexts() - 1;
-      if (entitled && !holds[q]) tier[q] = 1;
-      else if (ref_displaced[q] || (limit[q] && !holds[q])) tier[q] = 2;
-      else tier[q] = 3;
+      if (bulk_wait[q] >= OVERDUE) tier[q] = 1;
+      else if (reason[q][0] != REASON_NONE) tier[q] = 2;
+      else if (entitled && !holds[q]) tier[q] = 3;
+      else if (ref_displaced[q] || (limit[q] && !holds[q])) tier[q] = 4;
+      else tier[q] = 5;
     end
   endtask
 
@@ -236,35 +276,46 @@ module admit_bench
     bit shared_free;
     bit reserved_free;
     bit bulk_waiting;
+    bit latency_held;
+    bit latency_room;
+    bit cand          [NUM_QUEUES];
     int best;
     int best_tier;
     shared_free   = 1'b0;
     reserved_free = reserve && state[RESERVED] == CTX_FREE;
+    latency_held  = 1'b0;
     for (int c = 0; c < NUM_CTX; c++) begin
       if (state[c] == CTX_FREE && !(reserve && c == RESERVED)) shared_free = 1'b1;
+      if (latency_job(c)) latency_held = 1'b1;
     end
     bulk_waiting = 1'b0;
-    for (int q = 0; q < NUM_QUEUES; q++) if (heads[q] != 0 && !latency[q]) bulk_waiting = 1'b1;
+    for (int q = 0; q < NUM_QUEUES; q++) if (head_ok(q) && !latency[q]) bulk_waiting = 1'b1;
 
-    // Latency class first, by key
-    best = -1;
-    if (reserved_free || (!bulk_waiting && shared_free)) begin
-      for (int q = 0; q < NUM_QUEUES; q++) begin
-        if (heads[q] != 0 && latency[q] && (best < 0 || key[q] > key[best])) best = q;
-      end
-    end
+    // Latency class first, in turn after the last latency admission. With the
+    // reserve clear a latency head may take a shared context while a bulk
+    // head waits only when no context holds a latency job.
+    latency_room = reserved_free || (shared_free && !bulk_waiting)
+                   || (shared_free && !reserve && !latency_held);
+    for (int q = 0; q < NUM_QUEUES; q++) cand[q] = latency_room && head_ok(q) && latency[q];
+    best = round_robin_first(cand, latency_last);
     if (best >= 0 || !shared_free) return best;
 
-    // Bulk: first non-empty tier, then by key
-    best_tier = 4;
+    // Bulk: first non-empty tier. Overdue, record-only and displaced heads go
+    // in turn after the last bulk admission, the others by key.
+    best_tier = 6;
     for (int q = 0; q < NUM_QUEUES; q++) begin
-      if (heads[q] == 0 || latency[q]) continue;
-      if (tier[q] < best_tier || (tier[q] == best_tier && key[q] > key[best])) begin
-        best      = q;
-        best_tier = tier[q];
-      end
+      if (head_ok(q) && !latency[q] && tier[q] < best_tier) best_tier = tier[q];
     end
-    return best;
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      cand[q] = head_ok(q) && !latency[q] && tier[q] == best_tier;
+    end
+    if (best_tier == 3 || best_tier == 5) begin
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        if (cand[q] && (best < 0 || key[q] > key[best])) best = q;
+      end
+      return best;
+    end
+    return round_robin_first(cand, bulk_last);
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -288,7 +339,7 @@ module admit_bench
       head_desc[q].llr_tbl = TBL_W'(q);
       head_desc[q].code    = head_reason[q] == REASON_DESC;
       head_seq[q]          = '0;
-      queue_cfg[q].enable  = 1'b1;
+      queue_cfg[q].enable  = enabled[q];
       queue_cfg[q].latency = latency[q];
       queue_cfg[q].weight  = 8'(weight[q]);
       owed_in[q]           = owed[q];
@@ -302,9 +353,10 @@ module admit_bench
       ctx_info[c]         = '0;
       ctx_info[c].state   = state[c];
       ctx_info[c].queue   = QUEUE_W'(owner[c] < 0 ? 0 : owner[c]);
-      // The reserved context is shown as latency class, so the reserve stays in
-      // effect as the design keeps it
-      ctx_info[c].latency = c == RESERVED || (owner[c] >= 0 && latency[owner[c]]);
+      // While the reserve is set the reserved context is shown as latency
+      // class, so the reserve stays in effect as the design keeps it, though
+      // the bench fills it with jobs of any queue
+      ctx_info[c].latency = (reserve && c == RESERVED) || (owner[c] >= 0 && latency[owner[c]]);
       ctx_info[c].tag.ctx = CTX_W'(c);
       ctx_info[c].tag.gen = GEN_W'(generation[c]);
     end
@@ -432,7 +484,8 @@ module admit_bench
     // credit. A record-only admission marks none and leaves its own flag.
     bulk_admission = popped >= 0 && !latency[popped] && !record;
     for (int q = 0; q < NUM_QUEUES; q++) begin
-      passed_over = bulk_admission && popped != q && !latency[q] && heads[q] != 0 && !holds[q];
+      passed_over = bulk_admission && popped != q && !latency[q] && heads[q] != 0 && enabled[q]
+          && !holds[q];
       if (passed_over && !owed[q]) seen_unowed++;
       if (record && !latency[popped] && popped != q && !latency[q] && heads[q] != 0 && !holds[q]
           && owed[q] && !ref_displaced[q]) begin
@@ -444,6 +497,32 @@ module admit_bench
       ref_displaced[q] = (ref_displaced[q] && backlogged[q] && !(popped == q && !record))
           || (passed_over && owed[q]);
     end
+
+    // Waits in admissions of other queues. A bulk queue counts every bulk
+    // admission in a cycle where it has a head that can be admitted. A latency
+    // head counts only latency admissions picked after it showed, which is
+    // two cycles before the admission.
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      if (popped == q && !latency[q]) begin
+        check(bulk_wait[q] <= BULK_BOUND, $sformatf(
+              "queue %0d admitted after %0d bulk pass-overs", q, bulk_wait[q]));
+        if (bulk_wait[q] > most_bulk_wait) most_bulk_wait = bulk_wait[q];
+        admitted_wait = bulk_wait[q];
+      end
+      if (popped == q && latency[q]) begin
+        check(latency_wait[q] <= LATENCY_BOUND, $sformatf(
+              "latency queue %0d admitted after %0d latency admissions", q, latency_wait[q]));
+        if (latency_wait[q] > most_latency_wait) most_latency_wait = latency_wait[q];
+        admitted_wait = latency_wait[q];
+      end
+      head_age[q] = head_ok(q) ? head_age[q] + 1 : 0;
+      if (!head_ok(q) || latency[q] || popped == q) bulk_wait[q] = 0;
+      else if (popped >= 0 && !latency[popped]) bulk_wait[q]++;
+      if (!head_ok(q) || !latency[q] || popped == q) latency_wait[q] = 0;
+      else if (popped >= 0 && latency[popped] && head_age[q] > 2) latency_wait[q]++;
+    end
+    if (popped >= 0 && latency[popped]) latency_last = popped;
+    if (popped >= 0 && !latency[popped]) bulk_last = popped;
 
     // An abort marks every descriptor still waiting in its queue, and the
     // heads show the mark from the next cycle
@@ -477,6 +556,7 @@ module admit_bench
           "%s: reference expects queue %0d, the test %0d", what, expect_q, want));
     if (expect_q >= 0) seen_tier[latency[expect_q]?0 : tier[expect_q]]++;
     for (int i = 0; i < WAIT_LIMIT && seen_queue < 0; i++) wait_cycles(1);
+    admitted_queue = seen_queue;
     check(seen_queue == expect_q, $sformatf(
           "%s: queue %0d admitted, expected %0d", what, seen_queue, expect_q));
     check(expect_q < 0 || seen_ctx == c, $sformatf(
@@ -509,6 +589,7 @@ module admit_bench
       heads[q]   = 0;
       weight[q]  = 1;
       latency[q] = 1'b0;
+      enabled[q] = 1'b1;
       owed[q]    = 1'b0;
       limit[q]   = 1'b0;
       key[q]     = 0;
@@ -519,8 +600,15 @@ module admit_bench
     clear_pipeline();
   endtask
 
-  // Nothing of an admission or an abort survives a reset of the design
+  // Nothing of an admission, an abort or a wait survives a reset of the design
   task automatic clear_pipeline();
+    latency_last = NUM_QUEUES - 1;
+    bulk_last    = NUM_QUEUES - 1;
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      bulk_wait[q]    = 0;
+      latency_wait[q] = 0;
+      head_age[q]     = 0;
+    end
     sreq_due     = 1'b0;
     abort_at     = -1;
     abort_offset = -1;
@@ -585,12 +673,13 @@ module admit_bench
       check(ref_displaced[0] && ref_displaced[1] && !ref_displaced[2],
             "queues 0 and 1 alone not displaced in the reference");
       job_end(0);
-      free_and_check(0, 1, "displaced queue 1 ahead of queue 2, not owed credit");
+      free_and_check(0, 0, "displaced queue 0 first after queue 3, queue 2 not owed credit");
       job_end(0);
-      free_and_check(0, 0, "displaced queue 0 ahead of the key tier");
+      free_and_check(0, 1, "displaced queue 1 ahead of the key tier");
       job_end(0);
       free_and_check(0, 2, "queue 2 by key once nobody is displaced");
       directed_records();
+      directed_bounds();
       return;
     end
 
@@ -624,11 +713,12 @@ module admit_bench
     free_and_check(1, 1, "entitled ahead of displaced");
     check(ref_displaced[2], "queue 2 not displaced in the reference");
 
-    // A displaced queue goes ahead of the key tier, and a queue not owed
-    // credit is never displaced. Eight queues of weight 1 (none eligible,
-    // 12 < 32), queues 0 to 2 owed. Queues 0 and 1 end jobs, and queue 7
-    // takes the first free context by key. That displaces queues 0 and 1,
-    // and not queues 3 to 6, which wait with larger keys.
+    // A displaced queue goes ahead of the key tier, displaced queues go in
+    // turn after the last bulk admission, and a queue not owed credit is never
+    // displaced. Eight queues of weight 1 (none eligible, 12 < 32), queues 0
+    // to 2 owed. Queues 0 and 1 end jobs, and queue 7 takes the first free
+    // context by key. That displaces queues 0 and 1, and not queues 3 to 6,
+    // which wait with larger keys.
     setup('{0, 1, 2, -1}, '{1, 1, 1, 1, 1, 1, 1, 1}, '{0, 1, 2, 3, 4, 5, 6, 7},
           '{1, 1, 1, 1, 1, 1, 1, 1});
     set_owed('{1, 1, 1, 0, 0, 0, 0, 0});
@@ -639,11 +729,11 @@ module admit_bench
     for (int q = 3; q < 7; q++) if (ref_displaced[q]) none_marked = 1'b0;
     check(ref_displaced[0] && ref_displaced[1] && none_marked,
           "queues 0 and 1 alone not displaced in the reference");
-    free_and_check(0, 1, "displaced queue 1 ahead of queues 3 to 6, not owed credit");
+    free_and_check(0, 0, "displaced queue 0 first after queue 7, queues 3 to 6 not owed credit");
     job_end(2);
-    free_and_check(2, 0, "displaced queue 0 ahead of the key tier");
+    free_and_check(2, 1, "displaced queue 1 ahead of the key tier");
     job_end(1);
-    free_and_check(1, 2, "queue 2, displaced at the admission of queue 0");
+    free_and_check(1, 2, "queue 2, displaced at the admission of queue 1");
     job_end(0);
     free_and_check(0, 6, "key tier once nobody is displaced");
 
@@ -673,20 +763,27 @@ module admit_bench
     job_end(1);
     free_and_check(1, 7, "queue at the credit limit that holds a context");
 
-    // Entitled goes ahead of displaced, and a latency head ahead of both
+    // Entitled goes ahead of displaced, and a latency head ahead of both. With
+    // the reserve clear a latency head takes a shared context while no
+    // context holds a latency job, and waits behind bulk heads while one does.
     setup('{0, 1, 2, 3}, '{8, 1, 1, 1, 1, 1, 1, 1}, '{0, 1, 2, 3, 4, 5, 6, 7},
           '{1, 1, 1, 1, 1, 1, 1, 1});
     limit[5] = 1'b1;
     job_end(0);
     free_and_check(0, 0, "entitled ahead of a queue at the credit limit");
     latency[6] = 1'b1;
+    latency[4] = 1'b1;
     reserve = 1'b0;
     job_end(1);
-    free_and_check(1, 5, "latency head waits while bulk heads wait");
+    free_and_check(1, 4, "latency head takes a shared context, none holds a latency job");
+    job_end(2);
+    free_and_check(2, 5, "latency head waits while a latency job holds a context");
     reserve = 1'b1;
     free_and_check(3, 6, "latency head takes the reserved context");
     latency[6] = 1'b0;
+    latency[4] = 1'b0;
     directed_records();
+    directed_bounds();
   endtask
 
   // ---------------------------------------------------------------------------
@@ -720,14 +817,15 @@ module admit_bench
     set_owed('{1, 1, 1, 0, 0, 0, 0, 0});
     reason[7][0] = REASON_DESC;
     job_end(0);
-    free_and_check(first, 7, "record-only admission of queue 7 by key");
+    free_and_check(first, 7, "record-only tier, queue 7");
     check(!ref_displaced[0] && !ref_displaced[1],
           "queues 0 or 1 displaced in the reference by a record-only admission");
     free_and_check(second, 6, "queue 6 by key, with nobody displaced by the record");
     check(ref_displaced[0] && ref_displaced[1], "queues 0 and 1 not displaced in the reference");
 
     // Queue 1 is displaced and its head is bad. It keeps the flag for the
-    // good descriptor behind it, which goes ahead of displaced queue 0.
+    // good descriptor behind it, which goes after displaced queue 0, the
+    // first in turn after queue 1.
     reason[1][0] = REASON_DESC;
     reason[1][1] = REASON_NONE;
     heads[1]     = 2;
@@ -735,7 +833,8 @@ module admit_bench
     check(ref_displaced[0] && ref_displaced[1],
           "queues 0 and 1 not displaced in the reference after the record");
     job_end(third);
-    free_and_check(third, 1, "queue 1 still displaced after its record-only admission");
+    free_and_check(third, 0, "displaced queue 0 in turn after queue 1");
+    free_and_check(first, 1, "queue 1 still displaced after its record-only admission");
 
     // A queue abort a few cycles after the free. An abort at or before the
     // pick or at the admission makes the admission of queue 7 record-only,
@@ -788,6 +887,201 @@ module admit_bench
       job_end(1);
       free_and_check(1, ref_displaced[0] ? 0 : 6, "after the aborted admission of queue 7");
     end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Directed waits and bounds
+  // ---------------------------------------------------------------------------
+  // Good descriptors topped up to count
+  task automatic refill(int q, int count);
+    for (int i = heads[q]; i < count; i++) reason[q][i] = REASON_NONE;
+    if (heads[q] < count) heads[q] = count;
+  endtask
+
+  // Frees the shared contexts in turn, keeping the other waiting bulk queues
+  // topped up, until queue target is admitted. Returns the admissions of
+  // other queues.
+  task automatic free_until(int target, int frees, int count, string what, output int others);
+    int c;
+    others = 0;
+    c = 0;
+    for (int n = 0; n < frees; n++) begin
+      job_end(c);
+      free_and_check(c, -1, $sformatf("%s, free %0d", what, n));
+      if (admitted_queue == target) return;
+      if (admitted_queue >= 0) others++;
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        if (q != target && !latency[q] && heads[q] != 0) refill(q, count);
+      end
+      c = (c + 1) % (NUM_CTX - 1);
+    end
+    check(1'b0, $sformatf("%s: queue %0d not admitted in %0d frees", what, target, frees));
+  endtask
+
+  task automatic directed_bounds();
+    int others;
+    int most;
+    int c;
+    bit admitted_once[NUM_QUEUES];
+    reserve = 1'b1;
+
+    // Queue 0 of weight 1 has the smallest key beside four queues of weight
+    // 8, and every waiting queue is owed credit, so each bulk admission
+    // displaces the others. The displaced tier goes in turn, so queue 0 is
+    // admitted within NUM_QUEUES - 1 admissions of other queues.
+    if (NUM_CTX == 2) begin
+      setup('{1, 5, -1, -1}, '{1, 8, 8, 8, 8, 1, 1, 1}, '{0, 50, 60, 70, 80, 0, 0, 0},
+            '{2, 2, 2, 2, 2, 0, 0, 0});
+    end else begin
+      setup('{1, 2, 3, 5}, '{1, 8, 8, 8, 8, 1, 1, 1}, '{0, 50, 60, 70, 80, 0, 0, 0},
+            '{2, 2, 2, 2, 2, 0, 0, 0});
+    end
+    latency[5] = 1'b1;
+    set_owed('{1, 1, 1, 1, 1, 1, 1, 1});
+    free_until(0, 4 * NUM_QUEUES, 2, "light queue among displaced heavy queues", others);
+    check(others <= NUM_QUEUES - 1, $sformatf(
+          "light displaced queue admitted after %0d other admissions", others));
+
+    // The same with every waiting queue at the credit limit
+    if (NUM_CTX == 2) begin
+      setup('{1, -1, -1, -1}, '{1, 4, 4, 4, 1, 1, 1, 1}, '{0, 50, 60, 70, 0, 0, 0, 0},
+            '{2, 2, 2, 2, 0, 0, 0, 0});
+    end else begin
+      setup('{1, 2, 3, -1}, '{1, 4, 4, 4, 1, 1, 1, 1}, '{0, 50, 60, 70, 0, 0, 0, 0},
+            '{2, 2, 2, 2, 0, 0, 0, 0});
+    end
+    for (int q = 0; q < NUM_QUEUES; q++) limit[q] = 1'b1;
+    refill(0, 2);
+    free_until(0, 4 * NUM_QUEUES, 2, "every waiting queue at the credit limit", others);
+    check(others <= NUM_QUEUES - 1, $sformatf(
+          "queue 0 at the credit limit admitted after %0d other admissions", others));
+
+    // A disabled, aborted light queue: its marked heads complete as records
+    // ahead of the weight-4 heads, and so does a bad head of a disabled queue
+    if (NUM_CTX == 2) begin
+      setup('{1, -1, -1, -1}, '{1, 4, 4, 4, 1, 1, 1, 1}, '{0, 50, 60, 70, 0, 0, 0, 0},
+            '{3, 2, 2, 2, 0, 0, 0, 0});
+    end else begin
+      setup('{1, 2, 3, -1}, '{1, 4, 4, 4, 1, 1, 1, 1}, '{0, 50, 60, 70, 0, 0, 0, 0},
+            '{3, 2, 2, 2, 0, 0, 0, 0});
+    end
+    set_owed('{1, 1, 1, 1, 1, 1, 1, 1});
+    enabled[0] = 1'b0;
+    wait_cycles(5);
+    abort_target = 0;
+    abort_at     = cycle;
+    wait_cycles(SETTLE);
+    for (int n = 0; n < 3; n++) begin
+      job_end(0);
+      free_and_check(0, 0, $sformatf("record %0d of the disabled, aborted queue 0", n));
+      check(state[0] == CTX_DONE, "queue 0 admitted with a load");
+    end
+    enabled[4] = 1'b0;
+    weight[4] = 1;
+    heads[4] = 1;
+    reason[4][0] = REASON_DESC;
+    free_and_check(0, 4, "bad head of the disabled queue 4");
+
+    // Two latency queues with the reserve set and a bulk head waiting. Queue
+    // 3 of weight 8 has the larger key and keeps two heads waiting, and queue
+    // 2 of weight 1 still gets the reserved context in its turn.
+    if (NUM_CTX == 2) begin
+      setup('{0, 3, -1, -1}, '{1, 1, 1, 8, 1, 1, 1, 1}, '{0, 0, 10, 90, 0, 0, 0, 0},
+            '{2, 0, 0, 2, 0, 0, 0, 0});
+    end else begin
+      setup('{0, 1, 2, 3}, '{1, 1, 1, 8, 1, 1, 1, 1}, '{0, 0, 10, 90, 0, 0, 0, 0},
+            '{2, 0, 0, 2, 0, 0, 0, 0});
+    end
+    latency[2] = 1'b1;
+    latency[3] = 1'b1;
+    free_and_check(RESERVED, 3, "latency queue 3 alone");
+    refill(3, 2);
+    heads[2] = 1;
+    free_and_check(RESERVED, 2, "latency queue 2 in turn after queue 3, with the smaller key");
+    free_and_check(RESERVED, 3, "latency queue 3 again");
+
+    // Every queue latency class with two heads: a queue admitted waits for
+    // at most the other NUM_QUEUES - 1, and exactly that when all wait
+    if (NUM_CTX == 2) begin
+      setup('{0, 1, -1, -1}, '{1, 1, 1, 1, 1, 1, 1, 1}, '{0, 10, 20, 30, 40, 50, 60, 70},
+            '{2, 2, 2, 2, 2, 2, 2, 2});
+    end else begin
+      setup('{0, 1, 2, 3}, '{1, 1, 1, 1, 1, 1, 1, 1}, '{0, 10, 20, 30, 40, 50, 60, 70},
+            '{2, 2, 2, 2, 2, 2, 2, 2});
+    end
+    for (int q = 0; q < NUM_QUEUES; q++) latency[q] = 1'b1;
+    most = 0;
+    for (int n = 0; n < 2 * NUM_QUEUES; n++) begin
+      free_and_check(RESERVED, n % NUM_QUEUES, $sformatf("latency queues in turn, free %0d", n));
+      if (admitted_wait > most) most = admitted_wait;
+      for (int q = 0; q < NUM_QUEUES; q++) refill(q, 2);
+    end
+    check(most == LATENCY_BOUND, $sformatf(
+          "longest latency wait %0d admissions, expected %0d", most, LATENCY_BOUND));
+
+    // Reserve clear: a latency head takes a context once no context holds a
+    // latency job, a DONE latency context still counts, and the records of an
+    // aborted latency queue go the same way, one at a time
+    reserve = 1'b0;
+    if (NUM_CTX == 2) begin
+      setup('{0, 1, -1, -1}, '{1, 1, 1, 8, 1, 1, 1, 1}, '{10, 20, 30, 0, 0, 0, 0, 0},
+            '{2, 2, 2, 1, 0, 0, 0, 0});
+    end else begin
+      setup('{0, 1, 2, 0}, '{1, 1, 1, 8, 1, 1, 1, 1}, '{10, 20, 30, 0, 0, 0, 0, 0},
+            '{2, 2, 2, 1, 0, 0, 0, 0});
+    end
+    latency[3] = 1'b1;
+    wait_cycles(SETTLE);
+    job_end(1);
+    free_and_check(1, 3, "latency head, reserve clear, no latency job held");
+    refill(3, 1);
+    job_end(0);
+    free_and_check(0, -1, "latency head behind bulk while a latency job loads");
+    check(admitted_queue >= 0 && admitted_queue != 3, "latency head admitted beside a latency job");
+    job_end(1);
+    job_end(0);
+    free_and_check(0, -1, "latency head behind bulk while a latency job is DONE");
+    check(admitted_queue >= 0 && admitted_queue != 3,
+          "latency head admitted beside a DONE latency job");
+    free_and_check(1, 3, "latency head once the latency context is free");
+    refill(3, 2);
+    abort_target = 3;
+    abort_at     = cycle;
+    wait_cycles(SETTLE);
+    job_end(1);
+    free_and_check(1, 3, "first record of the aborted latency queue");
+    job_end(0);
+    free_and_check(0, -1, "bulk while the latency record waits for its output");
+    check(admitted_queue >= 0 && admitted_queue != 3, "second latency record beside the first");
+    free_and_check(1, 3, "second record of the aborted latency queue");
+    reserve = 1'b1;
+
+    // Overdue: queue 7 wins every key and is topped up, so the other queues
+    // reach OVERDUE together and go in turn after it, the last one after
+    // exactly OVERDUE + NUM_QUEUES - 2 pass-overs
+    if (NUM_CTX == 2) begin
+      setup('{0, -1, -1, -1}, '{1, 1, 1, 1, 1, 1, 1, 1}, '{0, 10, 20, 30, 40, 50, 60, 90},
+            '{2, 2, 2, 2, 2, 2, 2, 2});
+    end else begin
+      setup('{0, 1, 2, -1}, '{1, 1, 1, 1, 1, 1, 1, 1}, '{0, 10, 20, 30, 40, 50, 60, 90},
+            '{2, 2, 2, 2, 2, 2, 2, 2});
+    end
+    for (int q = 0; q < NUM_QUEUES; q++) admitted_once[q] = 1'b0;
+    most = 0;
+    c = 0;
+    for (int n = 0; n < OVERDUE + 2 * NUM_QUEUES; n++) begin
+      job_end(c);
+      free_and_check(c, n < OVERDUE ? NUM_QUEUES - 1 : -1, $sformatf("overdue case, free %0d", n));
+      if (admitted_queue >= 0) admitted_once[admitted_queue] = 1'b1;
+      if (admitted_queue >= 0 && admitted_wait > most) most = admitted_wait;
+      for (int q = 0; q < NUM_QUEUES; q++) refill(q, 2);
+      c = (c + 1) % (NUM_CTX - 1);
+    end
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      check(admitted_once[q], $sformatf("queue %0d never admitted in the overdue case", q));
+    end
+    check(most == BULK_BOUND, $sformatf(
+          "longest bulk wait %0d pass-overs, expected %0d", most, BULK_BOUND));
   endtask
 
   // ---------------------------------------------------------------------------
@@ -868,7 +1162,9 @@ module admit_bench
     passed = 0;
     failed = 0;
     reserve = 1'b1;
-    for (int k = 0; k < 4; k++) seen_tier[k] = 0;
+    for (int k = 0; k < 6; k++) seen_tier[k] = 0;
+    most_bulk_wait    = 0;
+    most_latency_wait = 0;
     for (int k = 0; k < 4; k++) seen_record[k] = 0;
     seen_bad_pick         = 0;
     seen_unowed           = 0;
@@ -887,17 +1183,30 @@ module admit_bench
     wait (rst_ni);
     if (DIRECTED) directed();
     random_trials();
-    check(seen_tier[1] > 0 && seen_tier[2] > 0 && seen_tier[3] > 0, $sformatf(
-          "tiers admitted %0d %0d %0d", seen_tier[1], seen_tier[2], seen_tier[3]));
+    check(
+        seen_tier[1] > 0 && seen_tier[2] > 0 && seen_tier[3] > 0 && seen_tier[4] > 0
+          && seen_tier[5] > 0,
+        $sformatf(
+        "tiers admitted %0d %0d %0d %0d %0d",
+        seen_tier[1],
+        seen_tier[2],
+        seen_tier[3],
+        seen_tier[4],
+        seen_tier[5]
+        ));
     check(seen_unowed > 0, "no waiting queue passed over without credit owed");
     check(seen_record[0] > 0 && seen_record[1] > 0 && seen_record[2] > 0 && seen_record[3] > 0,
           "a cause of record-only admissions was never reached");
     check(seen_record_passing > 0 && seen_record_displaced > 0,
           "no record-only admission past an owed queue or of a displaced queue");
     check(seen_sreq_held > 0, "no sense request held by backpressure");
-    $display(
-        "admit[%0d ctx %0d queues]: admissions: %0d latency, %0d entitled, %0d displaced, %0d %s",
-        NUM_CTX, NUM_QUEUES, seen_tier[0], seen_tier[1], seen_tier[2], seen_tier[3], "by key");
+    $display("admit[%0d ctx %0d queues]: admissions: %0d latency, %0d overdue, %0d record-only, %s",
+             NUM_CTX, NUM_QUEUES, seen_tier[0], seen_tier[1], seen_tier[2],
+             $sformatf("%0d entitled, %0d displaced, %0d by key", seen_tier[3], seen_tier[4],
+                       seen_tier[5]));
+    $display("admit[%0d ctx %0d queues]: longest waits: %0d bulk pass-overs (bound %0d), %s",
+             NUM_CTX, NUM_QUEUES, most_bulk_wait, BULK_BOUND,
+             $sformatf("%0d latency admissions (bound %0d)", most_latency_wait, LATENCY_BOUND));
     $display("admit[%0d ctx %0d queues]: waiting queues passed over without credit owed: %0d",
              NUM_CTX, NUM_QUEUES, seen_unowed);
     $display("admit[%0d ctx %0d queues]: %0d loads, record-only admissions: %0d bad heads, %s",

@@ -53,6 +53,7 @@ module sched_bench
   // ---------------------------------------------------------------------------
   localparam int RESERVED = NUM_CTX - 1;
   localparam int HISTORY = 32;
+  localparam int FILL_PERIOD = 3001;
   localparam int MAX_REPORTS = 12;
   localparam int DRAIN_LIMIT = 60000;
   localparam int SETTLE = 64;
@@ -69,7 +70,16 @@ module sched_bench
   // Admission tiers: eligibility 4 x B x weight >= F4 x Wb, the credit limit
   // of a waiting queue, and the code size below which a bulk pass never holds
   localparam int F4 = 4;
-  localparam int NO_TIER = 4;
+  localparam int NO_TIER = 6;
+
+  // Tiers of a bulk head, first served first, and the bulk pass-overs after
+  // which a queue is overdue
+  localparam int TIER_OVERDUE = 1;
+  localparam int TIER_RECORD = 2;
+  localparam int TIER_ENTITLED = 3;
+  localparam int TIER_DISPLACED = 4;
+  localparam int TIER_KEY = 5;
+  localparam int OVERDUE = 255;
 
   // The credit table of qld_share refreshes one queue a cycle from its reset
   // values, and rounds repeat while no queue holds a context, so descriptors
@@ -271,6 +281,11 @@ module sched_bench
     return LATENCY_MASK[q];
   endfunction
 
+  // Place of queue q in round-robin order after queue last, 0 first
+  function automatic int turn(int q, int last);
+    return (q - last - 1 + 2 * NUM_QUEUES) % NUM_QUEUES;
+  endfunction
+
   function automatic int credit(int q);
     return weights[q] * QUANTUM;
   endfunction
@@ -395,8 +410,6 @@ module sched_bench
   bit         ref_ev_occ2;
   longint     ref_count            [ PERF_REGS];
   longint     ref_level;
-  longint     ref_level_other;
-  bit         ref_level_either;
   longint     ref_rate_q;
   longint     ref_depth_q;
   bit         ref_occupied         [   NUM_CTX];
@@ -424,6 +437,7 @@ module sched_bench
   int         seen_hold;
   int         seen_rate_change;
   int         seen_depth_change;
+  int         seen_refill;
   int         seen_keep_either;
   int         seen_stall;
   int         seen_soft;
@@ -448,6 +462,7 @@ module sched_bench
   bit         hist_latency_ready   [   HISTORY] [NUM_QUEUES];
   bit         hist_bulk_ready      [   HISTORY] [NUM_QUEUES];
   bit         hist_bulk_waiting    [   HISTORY];
+  bit         hist_latency_held    [   HISTORY];
   bit         hist_reserve         [   HISTORY];
   bit         bulk_reserved_pop;
   int         seen_bulk_reserved;
@@ -462,12 +477,18 @@ module sched_bench
   bit         ref_displaced_any    [NUM_QUEUES];
   bit         ref_displaced_all    [NUM_QUEUES];
   int         load_admit_queue;
+  int         any_admit_queue;
+  int         latency_last;
+  int         bulk_last;
+  int         pass_count           [NUM_QUEUES];
+  bit         hist_overdue         [   HISTORY] [NUM_QUEUES];
+  bit         hist_record          [   HISTORY] [NUM_QUEUES];
   bit         hist_entitled        [   HISTORY] [NUM_QUEUES];
   bit         hist_displaced_any   [   HISTORY] [NUM_QUEUES];
   bit         hist_displaced_all   [   HISTORY] [NUM_QUEUES];
   bit         hist_idle            [   HISTORY];
   bit         hist_hold_code       [   HISTORY];
-  int         seen_tier            [         4];
+  int         seen_tier            [         6];
   int         seen_bulk_hold;
 
   function automatic int version(int job, int pass);
@@ -644,8 +665,9 @@ module sched_bench
   // Admission tiers
   // ---------------------------------------------------------------------------
   // Best and worst tier of a bulk queue over the register ages the pick of
-  // the admission seen now may use: heads, contexts and displaced flags two
-  // cycles back, the credit limit three or four, entitlement two to nine. The
+  // the admission seen now may use: heads, reasons, pass-over counts,
+  // contexts and displaced flags two cycles back, the credit limit three or
+  // four, entitlement two to nine. The
   // displaced flag is followed twice, with a queue owed credit at any and at
   // every deficit age of one to three, so both bound the flag of the RTL.
   function automatic void tier_range(int q, output int best, output int worst);
@@ -663,9 +685,11 @@ module sched_bench
         for (int any = 0; any < 2; any++) begin
           limit = ref_deficit_hist[(cycle+HISTORY-age_l)%HISTORY][q] >= CREDIT_LIMIT;
           displaced = any ? hist_displaced_any[old2][q] : hist_displaced_all[old2][q];
-          if (hist_entitled[(cycle+HISTORY-age_e)%HISTORY][q] && !holds) t = 1;
-          else if (displaced || (limit && !holds)) t = 2;
-          else t = 3;
+          if (hist_overdue[old2][q]) t = TIER_OVERDUE;
+          else if (hist_record[old2][q]) t = TIER_RECORD;
+          else if (hist_entitled[(cycle+HISTORY-age_e)%HISTORY][q] && !holds) t = TIER_ENTITLED;
+          else if (displaced || (limit && !holds)) t = TIER_DISPLACED;
+          else t = TIER_KEY;
           best  = (t < best) ? t : best;
           worst = (t > worst) ? t : worst;
         end
@@ -717,6 +741,16 @@ module sched_bench
         end
       end
     end
+
+    // Pass-over counts and record-only heads as the pick sees them in this
+    // cycle, then the count of a bulk admission, records included, in it
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      hist_overdue[h][q] = pass_count[q] >= OVERDUE;
+      hist_record[h][q]  = head_valid[q] && head_reason[q] != REASON_NONE;
+      if (!head_valid[q] || is_latency(q) || any_admit_queue == q) pass_count[q] = 0;
+      else if (any_admit_queue >= 0 && !is_latency(any_admit_queue)) pass_count[q]++;
+    end
+    any_admit_queue = -1;
 
     // Flags held in this cycle, then their change at its end
     bulk_admission = load_admit_queue >= 0 && !is_latency(load_admit_queue);
@@ -812,13 +846,19 @@ module sched_bench
       hist_hold_code[i] = 1'b0;
       for (int q = 0; q < NUM_QUEUES; q++) begin
         hist_entitled[i][q]  = 1'b0;
+        hist_overdue[i][q]   = 1'b0;
+        hist_record[i][q]    = 1'b0;
         hist_displaced_any[i][q] = 1'b0;
         hist_displaced_all[i][q] = 1'b0;
       end
     end
-    for (int k = 0; k < 4; k++) seen_tier[k] = 0;
+    for (int k = 0; k < 6; k++) seen_tier[k] = 0;
+    for (int q = 0; q < NUM_QUEUES; q++) pass_count[q] = 0;
     seen_bulk_hold     = 0;
     load_admit_queue   = -1;
+    any_admit_queue    = -1;
+    latency_last       = NUM_QUEUES - 1;
+    bulk_last          = NUM_QUEUES - 1;
     sq_active          = 1'b0;
     sq_slot            = '0;
     sq_slot_void       = 1'b0;
@@ -877,12 +917,11 @@ module sched_bench
     ref_ev_occ1        = 1'b0;
     ref_ev_occ2        = 1'b0;
     ref_level          = 0;
-    ref_level_other    = 0;
-    ref_level_either   = 1'b0;
     ref_rate_q         = 0;
     ref_depth_q        = 0;
     seen_rate_change   = 0;
     seen_depth_change  = 0;
+    seen_refill        = 0;
     seen_keep_either   = 0;
     snap_taken         = 1'b0;
     seen_chase         = 0;
@@ -976,6 +1015,7 @@ module sched_bench
     sched_cfg.quantum      = QUANTUM_W'(QUANTUM);
     sched_cfg.bucket_rate  = TOKEN_W'(RATE);
     sched_cfg.bucket_depth = TOKEN_W'(DEPTH);
+    sched_cfg.bucket_fill  = 1'b0;
     sched_cfg.stall_passes = STALL_W'(STALL);
     sched_cfg.load_timeout = TIMEOUT_W'(65536);
     sched_cfg.reserve      = 1'b1;
@@ -1092,6 +1132,7 @@ module sched_bench
 
     job = fifo[popped][0];
     pop_queue = popped;
+    any_admit_queue = popped;
     if (admit_valid) load_admit_queue = popped;
     check(admit_valid == !(jobs[job].head_reason != REASON_NONE || jobs[job].aborted), $sformatf(
           "admission of job %0d (reason %0d, aborted %0d) with admit_valid %0d",
@@ -1108,8 +1149,11 @@ module sched_bench
           "bulk job of queue %0d admitted into the reserved context", popped));
     bulk_reserved_pop = !jobs[job].latency && c == RESERVED;
     seen_bulk_reserved += bulk_reserved_pop;
-    if (jobs[job].latency && c != RESERVED) begin
-      check(!hist_bulk_waiting[old2], $sformatf(
+    // With the reserve clear a latency job may take a context while bulk
+    // work waits only when no context holds a latency job
+    if (jobs[job].latency && (c != RESERVED || !hist_reserve[old2])) begin
+      check(!hist_bulk_waiting[old2] || (!hist_reserve[old2] && !hist_latency_held[old2]),
+            $sformatf(
             "latency job of queue %0d took shared context %0d while bulk work waited", popped, c));
     end
     if (!jobs[job].latency) begin
@@ -1124,9 +1168,9 @@ module sched_bench
     // one admitted is an error.
     if (!jobs[job].latency) begin
       tier_range(popped, popped_best, popped_worst);
-      if (admit_valid && popped_best == popped_worst) begin
+      if ((admit_valid || popped_best == TIER_RECORD) && popped_best == popped_worst) begin
         seen_tier[popped_best]++;
-        seen_tier[0] += (popped_best == 2 && !hist_displaced_any[old2][popped]);
+        seen_tier[0] += (popped_best == TIER_DISPLACED && !hist_displaced_any[old2][popped]);
       end
       for (int q = 0; q < NUM_QUEUES; q++) begin
         if (q == popped || !hist_bulk_ready[old2][q]) continue;
@@ -1143,17 +1187,48 @@ module sched_bench
       end
     end
 
-    // Largest admission key first within the class and tier. The quotient of
-    // a queue is refreshed once every NUM_QUEUES cycles, so only a candidate
-    // that is ahead for every deficit age in that span is surely ahead.
+    // Latency heads, and the overdue, record-only and displaced tiers, go in
+    // round-robin order after the last admission of their path. No candidate
+    // of the same class and tier lies between that admission and this one.
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      if (q == popped) continue;
+      if (jobs[job].latency) begin
+        if (hist_latency_ready[old2][q]) begin
+          check(turn(q, latency_last) > turn(popped, latency_last), $sformatf(
+                "latency queue %0d admitted out of turn after %0d, ahead of queue %0d",
+                popped,
+                latency_last,
+                q
+                ));
+        end
+      end else if (popped_best == popped_worst && popped_best != TIER_ENTITLED
+                   && popped_best != TIER_KEY && hist_bulk_ready[old2][q]) begin
+        tier_range(q, best, worst);
+        if (best == worst && best == popped_best) begin
+          check(turn(q, bulk_last) > turn(popped, bulk_last), $sformatf(
+                "queue %0d (tier %0d) admitted out of turn after %0d, ahead of queue %0d",
+                popped,
+                popped_best,
+                bulk_last,
+                q
+                ));
+        end
+      end
+    end
+    if (jobs[job].latency) latency_last = popped;
+    else bulk_last = popped;
+
+    // Largest admission key first within the entitled and key tiers. The
+    // quotient of a queue is refreshed once every NUM_QUEUES cycles, so only
+    // a candidate that is ahead for every deficit age in that span is surely
+    // ahead.
     key = admission_key_range(popped, 1'b1);
     for (int q = 0; q < NUM_QUEUES; q++) begin
-      if (!jobs[job].latency) begin
-        tier_range(q, best, worst);
-        if (popped_best != popped_worst || best != worst || best != popped_best) continue;
-      end
-      if (q != popped && (jobs[job].latency ? hist_latency_ready[old2][q]
-                                            : hist_bulk_ready[old2][q])) begin
+      if (jobs[job].latency) continue;
+      tier_range(q, best, worst);
+      if (popped_best != popped_worst || best != worst || best != popped_best) continue;
+      if (best != TIER_ENTITLED && best != TIER_KEY) continue;
+      if (q != popped && hist_bulk_ready[old2][q]) begin
         check(admission_key_range(q, 1'b0) <= key, $sformatf(
               "queue %0d (admission key at most %0d) admitted ahead of queue %0d (key at least %0d)",
               popped,
@@ -1976,13 +2051,7 @@ module sched_bench
     longint cap;
     bit     occupied_now   [   NUM_CTX];
 
-    // Registered outputs against the model of the previous cycle. A debit in
-    // the cycle of a depth change may come before or after the fill.
-    if (ref_level_either && int'($signed(tokens)) == int'(ref_level_other >>> TOKEN_FRAC)) begin
-      ref_level = ref_level_other;
-      ref_tokens_hist[(h+HISTORY-1)%HISTORY] = int'(ref_level >>> TOKEN_FRAC);
-    end
-    ref_level_either = 1'b0;
+    // Registered outputs against the model of the previous cycle
     check(int'($signed(tokens)) == int'(ref_level >>> TOKEN_FRAC), $sformatf(
           "BUCKET_LEVEL %0d, expected %0d", $signed(tokens), ref_level >>> TOKEN_FRAC));
     if (snap_taken) begin
@@ -2129,17 +2198,16 @@ module sched_bench
     end
 
     // Token bucket. Rate and depth are registered beside it, so a new rate
-    // refills from the next cycle. A new depth fills the bucket at once,
-    // after reset as well.
+    // refills from the next cycle. The fill strobe of a depth write sets the
+    // level to the depth at once and drops a debit of the same cycle.
     floor = ref_ev_keep ? -(ref_ev_debt << TOKEN_FRAC) : 0;
     cap = ref_depth_q << TOKEN_FRAC;
     next_level = ref_level + ref_rate_q;
     if (next_level > cap) next_level = cap;
     if (ref_ev_latency) next_level = debit(next_level, floor);
-    if (longint'(sched_cfg.bucket_depth) != ref_depth_q) begin
-      next_level       = longint'(sched_cfg.bucket_depth) << TOKEN_FRAC;
-      ref_level_other  = debit(next_level, floor);
-      ref_level_either = ref_ev_latency;
+    if (sched_cfg.bucket_fill) begin
+      if (longint'(sched_cfg.bucket_depth) == ref_depth_q && ref_level < cap) seen_refill++;
+      next_level = longint'(sched_cfg.bucket_depth) << TOKEN_FRAC;
     end
     ref_level = next_level;
     ref_rate_q = longint'(sched_cfg.bucket_rate);
@@ -2172,6 +2240,7 @@ module sched_bench
     bit shared_free;
     bit reserved_free;
     bit bulk_waiting;
+    bit latency_held;
     bit latency_room;
     int job;
 
@@ -2238,8 +2307,14 @@ module sched_bench
     for (int q = 0; q < NUM_QUEUES; q++) begin
       if (head_valid[q] && !is_latency(q)) bulk_waiting = 1'b1;
     end
-    latency_room = reserved_free || (!bulk_waiting && shared_free);
+    latency_held = 1'b0;
+    for (int c = 0; c < NUM_CTX; c++) begin
+      if (ctx_info[c].state != CTX_FREE && ctx_info[c].latency) latency_held = 1'b1;
+    end
+    latency_room = reserved_free || (!bulk_waiting && shared_free)
+        || (shared_free && !sched_cfg.reserve && !latency_held);
     hist_bulk_waiting[h] = bulk_waiting;
+    hist_latency_held[h] = latency_held;
     for (int q = 0; q < NUM_QUEUES; q++) begin
       hist_latency_ready[h][q] = head_valid[q] && is_latency(q) && latency_room;
       hist_bulk_ready[h][q]    = head_valid[q] && !is_latency(q) && shared_free;
@@ -2261,8 +2336,10 @@ module sched_bench
   endtask
 
   // The bucket rate alternates every RATE_PERIOD cycles, and the depth
-  // changes once, halfway through the arrivals
+  // changes once, halfway through the arrivals. The depth is written in the
+  // first cycle and again with the same value every FILL_PERIOD cycles.
   task automatic drive_bucket();
+    sched_cfg.bucket_fill = cycle % FILL_PERIOD == 0;
     if (RATE_PERIOD > 0 && cycle % RATE_PERIOD == RATE_PERIOD - 1) begin
       sched_cfg.bucket_rate = (sched_cfg.bucket_rate == TOKEN_W'(RATE)) ? TOKEN_W'(SECOND_RATE)
           : TOKEN_W'(RATE);
@@ -2270,6 +2347,7 @@ module sched_bench
     end
     if (SECOND_DEPTH >= 0 && cycle == CYCLES / 2) begin
       sched_cfg.bucket_depth = TOKEN_W'(SECOND_DEPTH);
+      sched_cfg.bucket_fill  = 1'b1;
       seen_depth_change++;
     end
   endtask
@@ -2324,6 +2402,7 @@ module sched_bench
       check(seen_free > 0, "no context free was timed");
       check(RATE_PERIOD == 0 || seen_rate_change > 1, "the bucket rate never changed");
       check(SECOND_DEPTH < 0 || seen_depth_change == 1, "the bucket depth did not change once");
+      check(DEPTH == 0 || seen_refill > 0, "no depth write refilled a bucket below its depth");
       check(
           !EVERY_CASE || (STALL == 0 || seen_stall > 0) && (SOFT_PCT == 0 || seen_soft > 0)
               && (BAD_PPM == 0 || seen_bad > 0)
@@ -2341,7 +2420,12 @@ module sched_bench
           seen_abort_done,
           seen_abort_sent
       };
-      tier_seen_o = '{seen_tier[1], seen_tier[2], seen_tier[0], seen_bulk_hold};
+      tier_seen_o = '{
+          seen_tier[TIER_ENTITLED],
+          seen_tier[TIER_DISPLACED],
+          seen_tier[0],
+          seen_bulk_hold
+      };
       done_o = 1'b1;
       passed_o = passed;
       failed_o = failed;
@@ -2358,8 +2442,9 @@ module sched_bench
           seen_abort_staged, seen_abort_draining, seen_abort_restoring, seen_abort_flight,
           seen_abort_done, seen_abort_sent, seen_bulk_reserved, seen_reserve_set);
       $display(
-          "sched[%0d ctx %0d queues]: admissions by tier: %0d entitled, %0d displaced (%0d at the credit limit), %0d by key, %0d cycles held for bulk passes, %0d frees timed",
-          NUM_CTX, NUM_QUEUES, seen_tier[1], seen_tier[2], seen_tier[0], seen_tier[3],
+          "sched[%0d ctx %0d queues]: admissions by tier: %0d overdue, %0d record-only, %0d entitled, %0d displaced (%0d at the credit limit), %0d by key, %0d cycles held for bulk passes, %0d frees timed",
+          NUM_CTX, NUM_QUEUES, seen_tier[TIER_OVERDUE], seen_tier[TIER_RECORD],
+          seen_tier[TIER_ENTITLED], seen_tier[TIER_DISPLACED], seen_tier[0], seen_tier[TIER_KEY],
           seen_bulk_hold, seen_free);
     end
   endtask
