@@ -75,8 +75,8 @@ module qld_admit
   localparam logic [SHARE_W-1:0] SHARE_OPEN = SHARE_W'(4 * NUM_CTX);
 
   // Bulk pass-overs after which a queue goes ahead of every other tier
-  localparam int unsigned PASS_W = 8;
-  localparam logic [PASS_W-1:0] OVERDUE = 8'd255;
+  localparam int unsigned PASS_W = 7;
+  localparam logic [PASS_W-1:0] OVERDUE = 7'd64;
 
   typedef enum logic [2:0] {
     TIER_OVERDUE,
@@ -492,9 +492,10 @@ module qld_admit
     end
   end
 
-  // Latency heads and the overdue, record-only and displaced tiers go in
-  // round-robin order, the entitled and key tiers by admission key
-  assign bulk_by_key = (bulk_level_q == TIER_ENTITLED) || (bulk_level_q == TIER_KEY);
+  // Latency heads and the overdue and record-only tiers go in round-robin
+  // order, the other tiers by admission key
+  assign bulk_by_key = (bulk_level_q == TIER_ENTITLED) || (bulk_level_q == TIER_DISPLACED)
+                       || (bulk_level_q == TIER_KEY);
   assign pick_order = any_latency_q ? latency_ahead_q : bulk_by_key ? queue_ahead_i : bulk_ahead_q;
 
   assign admit_cand = any_latency_q ? ready_latency_q : (ready_bulk_q & bulk_tier_q);
