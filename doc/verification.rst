@@ -209,20 +209,33 @@ job must meet the latency bound from its acceptance.
 A run with --assert-targets exits with status 2 when targets were missed and
 every other check passed, and with status 1 on any functional error. Each
 make target-* rule runs its scenario that way through dv/run_target.sh. A
-miss fails the rule unless dv/tests/known_misses.txt lists the scenario and
-the measure (the name before the parenthesis of the target line), and every
-entry there is also in doc/known_issues.rst. A listed miss prints its figures
-and a line marked KNOWN.
+fair-share scenario runs once for every frame seed of its TARGET_SEEDS list
+in dv/tb/tb.mk (four seeds each), and the other scenarios run once on the
+seed of their options. A miss is known only when the harness exited with
+status 2 and dv/tests/known_misses.txt lists the scenario and the measure
+(the name before the parenthesis of the target line) with a worst figure in
+percent that the measured figure stays within. A share error or a latency
+must not exceed its figure, and an issue rate must not fall below it. A
+latency in cycles is compared as a percentage of its target. Any other
+failure of a seed fails the rule, and so does a target line that cannot be
+read. Every entry of the list is also in doc/known_issues.rst. The rule ends
+with the target lines of every seed and one PASS, KNOWN, MISSED or FAIL line
+per seed, which are also kept in obj/target_logs/<target>.log.
 
 4. Tests
 ========
 
 ``make test`` runs every unit and top-level test and ends with a line of
-passed and failed counts. A test that fails and is listed in
-dv/tests/known_failures.txt is reported as known and does not fail the run.
-Every such test also appears in doc/known_issues.rst. The top-level scenarios
-are defined in dv/tb/tb.mk, and the builds they run on are given in
-dv/builds.mk. Table 5 lists them.
+passed and failed counts. A test that fails is reported as known, and does
+not fail the run, only when dv/tests/known_failures.txt lists it, its harness
+exited with status 2, and every missed target stays within the figure listed
+for its measure, by the rule of the target runs. Each top-level rule writes
+the harness exit status beside the test log (obj/test_logs/top-<name>.exit),
+because make returns 2 for any failed recipe. Any other failure of a listed
+test fails the run, and a listed test that passes is reported so that the
+list can be updated. Every listed test also appears in
+doc/known_issues.rst. The top-level scenarios are defined in dv/tb/tb.mk, and
+the builds they run on are given in dv/builds.mk. Table 5 lists them.
 
 .. table:: Table 5. Tests
 

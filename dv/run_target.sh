@@ -6,35 +6,44 @@ set -u -o pipefail
 cd "$(dirname "$0")/.."
 
 name=$1
-shift
+read -ra seeds <<< "$2"
+shift 2
 known_file=dv/tests/known_misses.txt
 log_dir=${OBJ:-obj}/target_logs
-log=$log_dir/$name.log
 mkdir -p "$log_dir"
 
-"$@" | tee "$log"
-status=$?
+# A scenario without a seed list runs once on the seed of its own options
+(( ${#seeds[@]} )) || seeds=("")
 
-# Exit status 2 means that targets were missed and every other check passed
-[[ $status -eq 2 ]] || exit "$status"
-
+summary=()
+failed=0
 missed=0
-unlisted=0
-while read -r measure; do
-  missed=$((missed + 1))
-  reason=$(awk -F'|' -v target="$name" -v measure="$measure" '
-    { gsub(/ /, "", $1); gsub(/ /, "", $2) }
-    $1 == target && $2 == measure { print $3; exit }' "$known_file")
-  if [[ -n $reason ]]; then
-    echo "KNOWN  $name: $measure missed, listed in doc/known_issues.rst:$reason"
-  else
-    echo "MISSED $name: $measure missed, not listed in $known_file"
-    unlisted=1
-  fi
-done < <(sed -n 's/^target \([a-z0-9-]*\)(.*, missed$/\1/p' "$log" | sort -u)
+for seed in "${seeds[@]}"; do
+  run="$name${seed:+ seed $seed}"
+  log=$log_dir/$name.run.log
+  [[ -n $seed ]] && log=$log_dir/$name.seed$seed.log
 
-if [[ $missed -eq 0 ]]; then
-  echo "MISSED $name: the run reports missed targets, but no target line says which"
-  exit 2
-fi
-exit $((unlisted ? 2 : 0))
+  "$@" ${seed:+--seed "$seed"} | tee "$log"
+  status=$?
+
+  # Exit status 2 means that targets were missed and every other check passed
+  targets=$(grep '^target ' "$log")
+  verdict=
+  if [[ $status -eq 0 ]]; then
+    line="PASS   $run"
+  elif [[ $status -ne 2 ]]; then
+    line="FAIL   $run: harness exit status $status, log $log"
+    failed=1
+  elif verdict=$(awk -F'|' -v test="$name" -f dv/check_misses.awk "$known_file" "$log"); then
+    line="KNOWN  $run, listed in $known_file"
+  else
+    line="MISSED $run: beyond $known_file, log $log"
+    missed=1
+  fi
+  summary+=("$line" "$(printf '%s\n%s\n' "$targets" "$verdict" | grep -v '^$' | sed 's/^/       /')")
+done
+
+printf '%s\n' "${summary[@]}" | grep -v '^$' | tee "$log_dir/$name.log"
+(( failed )) && exit 1
+(( missed )) && exit 2
+exit 0

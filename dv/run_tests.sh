@@ -11,12 +11,12 @@ parallel=${TEST_JOBS:-1}
 mkdir -p "$log_dir"
 
 # Known failures
-declare -A known_reason
+declare -A known
 if [[ -f $known_file ]]; then
-  while IFS='|' read -r name reason; do
+  while IFS='|' read -r name _; do
     name=${name// /}
     [[ -z $name || $name == \#* ]] && continue
-    known_reason[$name]=$reason
+    known[$name]=1
   done < "$known_file"
 fi
 
@@ -37,7 +37,7 @@ run_one() {
 
 # Tests run TEST_JOBS at a time, then report in the order given
 for target in "$@"; do
-  rm -f "$log_dir/$target.log.status"
+  rm -f "$log_dir/$target.log.status" "$log_dir/$target.exit"
   while (( $(jobs -rp | wc -l) >= parallel )); do
     wait -n
   done
@@ -47,28 +47,45 @@ wait
 
 passed=0
 failed=0
-known=0
+known_count=0
 for target in "$@"; do
   log="$log_dir/$target.log"
   read -r status seconds < "$log.status" || { status=fail; seconds=0; }
 
   if [[ $status == pass ]]; then
     passed=$((passed + 1))
-    if [[ -n ${known_reason[$target]+x} ]]; then
+    if [[ -n ${known[$target]+x} ]]; then
       echo "PASS  $target (${seconds}s), listed as a known failure: update $known_file"
     else
       echo "PASS  $target (${seconds}s)"
     fi
-  elif [[ -n ${known_reason[$target]+x} ]]; then
-    known=$((known + 1))
-    echo "KNOWN $target (${seconds}s):${known_reason[$target]}"
-  else
-    failed=$((failed + 1))
-    echo "FAIL  $target (${seconds}s), log $log"
-    tail -n 30 "$log" | sed 's/^/      /'
+    continue
   fi
+
+  # A listed test is known only when its harness missed targets alone, each
+  # within its listed figure. The top_rule recipe writes the harness status.
+  why=
+  if [[ -n ${known[$target]+x} ]]; then
+    harness=none
+    [[ -s $log_dir/$target.exit ]] && read -r harness < "$log_dir/$target.exit"
+    if [[ $harness != 2 ]]; then
+      why="listed as a known failure, but the harness exit status is $harness, not 2"
+    elif verdict=$(awk -F'|' -v test="$target" -f dv/check_misses.awk "$known_file" "$log"); then
+      known_count=$((known_count + 1))
+      echo "KNOWN $target (${seconds}s), listed in $known_file"
+      echo "$verdict" | sed 's/^/      /'
+      continue
+    else
+      why=$verdict
+    fi
+  fi
+
+  failed=$((failed + 1))
+  echo "FAIL  $target (${seconds}s), log $log"
+  [[ -n $why ]] && echo "$why" | sed 's/^/      /'
+  tail -n 30 "$log" | sed 's/^/      /'
 done
 
-echo "known failures, listed in doc/known_issues.rst: $known"
+echo "known failures, listed in doc/known_issues.rst: $known_count"
 echo "$passed passed, $failed failed"
 [[ $failed -eq 0 ]]

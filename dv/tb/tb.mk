@@ -335,9 +335,9 @@ TOP_ARGS_z64-hold-mix := --code t_limits_z64.qct --code2 t_lanes_z64.qct --rber 
 # -----------------------------------------------------------------------------
 # Each scenario prints "target <name>(<scenario>): measured X, target Y, met or
 # missed". A functional error fails the rule, and so does a miss unless
-# dv/tests/known_misses.txt lists the scenario and the measure, in which case
-# the figures are still printed and marked KNOWN. Run them with make -k so that
-# every scenario reports.
+# dv/tests/known_misses.txt lists the scenario and the measure with a figure
+# that the miss stays within, in which case the figures are still printed and
+# marked KNOWN. Run them with make -k so that every scenario reports.
 TARGET_NAMES :=
 
 # issue rate: several contexts busy, one alone, one beside a load, one beside
@@ -370,19 +370,19 @@ TARGET_ARGS_util-output := --code r889.qct --queues 2 --queue-jobs 1,4 --queue-r
 TARGET_NAMES += share-team
 TARGET_BIN_share-team   := $(OBJ)/qld_sim
 TARGET_ARGS_share-team  := --code r889.qct --sense hard --rber 4e-3 --queues 16 --weights 8,8,4,4,1x12 \
-                           --frames 400 --seed 7 --reserve 0 --share-window 20000 \
+                           --frames 400 --reserve 0 --share-window 20000 \
                            --share-min-weight 4 --name team
 
 # Fewer backlogged queues than bulk contexts: 3:1 and 1:1
 TARGET_NAMES += share-two
 TARGET_BIN_share-two    := $(OBJ)/qld_sim
 TARGET_ARGS_share-two   := --code r889.qct --rber 4e-3 --queues 2 --weights 3,1 --queue-jobs 150,50 \
-                           --share-window 20000 --name two-queues --seed 113
+                           --share-window 20000 --name two-queues
 
 TARGET_NAMES += share-even
 TARGET_BIN_share-even   := $(OBJ)/qld_sim
 TARGET_ARGS_share-even  := --code r889.qct --rber 4e-3 --queues 2 --weights 1,1 --queue-jobs 96,96 \
-                           --share-window 20000 --name even --seed 113
+                           --share-window 20000 --name even
 
 # 4:2:1:1 with the reserve set and its latency queue idle, so four queues
 # share three bulk contexts
@@ -390,26 +390,25 @@ TARGET_NAMES += share-four
 TARGET_BIN_share-four   := $(OBJ)/qld_sim
 TARGET_ARGS_share-four  := --code r889.qct --rber 4e-3 --queues 5 --weights 4,2,1,1,1 \
                            --latency-queues 4 --queue-jobs 128,64,32,32,0 --reserve 1 \
-                           --share-window 20000 --name four-queues --seed 149
+                           --share-window 20000 --name four-queues
 
 TARGET_NAMES += share-binary
 TARGET_BIN_share-binary  := $(OBJ)/qld_sim
 TARGET_ARGS_share-binary := --code r889.qct --rber 4e-3 --queues 4 --weights 8,4,2,1 \
-                            --queue-jobs 160,80,40,20 --share-window 20000 --name binary \
-                            --seed 151
+                            --queue-jobs 160,80,40,20 --share-window 20000 --name binary
 
 # 4:2:1:1 and 8:4:2:1 with the reserve cleared, one bulk context a queue
 TARGET_NAMES += share-four-open
 TARGET_BIN_share-four-open   := $(OBJ)/qld_sim
 TARGET_ARGS_share-four-open  := --code r889.qct --rber 4e-3 --queues 4 --weights 4,2,1,1 \
                                 --queue-jobs 128,64,32,32 --reserve 0 --share-window 20000 \
-                                --name four-open --seed 149
+                                --name four-open
 
 TARGET_NAMES += share-binary-open
 TARGET_BIN_share-binary-open  := $(OBJ)/qld_sim
 TARGET_ARGS_share-binary-open := --code r889.qct --rber 4e-3 --queues 4 --weights 8,4,2,1 \
                                  --queue-jobs 160,80,40,20 --reserve 0 --share-window 20000 \
-                                 --name binary-open --seed 151
+                                 --name binary-open
 
 # 8:4:2:1 with the reserve set on three contexts, so two bulk contexts. Every
 # job must complete, and the shares are reported.
@@ -417,14 +416,14 @@ TARGET_NAMES += share-binary-c3
 TARGET_BIN_share-binary-c3  := $(TB_SIM_Z64C3)
 TARGET_ARGS_share-binary-c3 := --code r889_z64.qct --rber 4e-3 --queues 5 --weights 8,4,2,1,1 \
                                --latency-queues 4 --queue-jobs 160,80,40,20,0 --reserve 1 \
-                               --share-window 20000 --share-report --name binary-c3 --seed 151
+                               --share-window 20000 --share-report --name binary-c3
 
 # Weights 4,4,4,4 and twelve of 1 with the reserve cleared. Every job must
 # complete, and the shares and the longest absence per queue are reported.
 TARGET_NAMES += share-team-flat
 TARGET_BIN_share-team-flat  := $(OBJ)/qld_sim
 TARGET_ARGS_share-team-flat := --code r889.qct --sense hard --rber 4e-3 --queues 16 \
-                               --weights 4,4,4,4,1x12 --frames 400 --seed 7 --reserve 0 \
+                               --weights 4,4,4,4,1x12 --frames 400 --reserve 0 \
                                --share-window 20000 --share-report --name team-flat
 
 # 3:1 with each job submitted 100 cycles after the status beat of the one
@@ -432,8 +431,7 @@ TARGET_ARGS_share-team-flat := --code r889.qct --sense hard --rber 4e-3 --queues
 TARGET_NAMES += share-closed
 TARGET_BIN_share-closed     := $(OBJ)/qld_sim
 TARGET_ARGS_share-closed    := --code r889.qct --rber 4e-3 --queues 2 --weights 3,1 --queue-jobs 150,50 \
-                               --closed-loop 100 --reserve 0 --share-window 20000 --name closed \
-                               --seed 113
+                               --closed-loop 100 --reserve 0 --share-window 20000 --name closed
 
 # 4:2:1:1 on three bulk contexts with a code of 120 slots a pass, below the
 # 126 slots that back-to-back held passes need for 90% issue. The issue rate
@@ -442,7 +440,7 @@ TARGET_NAMES += share-short
 TARGET_BIN_share-short      := $(OBJ)/qld_sim
 TARGET_ARGS_share-short     := --code r867.qct --rber 4e-3 --queues 5 --weights 4,2,1,1,1 \
                                --latency-queues 4 --queue-jobs 128,64,32,32,0 --reserve 1 \
-                               --share-window 20000 --share-report --name short --seed 149
+                               --share-window 20000 --share-report --name short
 
 # 4:2:1:1 on three bulk contexts with SOFT3 and SOFT2 jobs that run to the
 # cap of 60 iterations, 61 passes each. Reported only, because a queue that
@@ -452,7 +450,7 @@ TARGET_BIN_share-soft       := $(OBJ)/qld_sim
 TARGET_ARGS_share-soft      := --code r889.qct --queues 5 --weights 4,2,1,1,1 --latency-queues 4 \
                                --queue-jobs 16,8,4,4,0 --queue-sense 3,2,3,2,0 \
                                --queue-rber 2.6e-2,2e-2,2.6e-2,2e-2,4e-3 --queue-cap 60x5 --reserve 1 \
-                               --share-window 20000 --share-report --name soft --seed 131
+                               --share-window 20000 --share-report --name soft
 
 # A latency queue of weight 2 kept backlogged beside bulk queues at 4:2:1 on
 # three bulk contexts. Its slots in every window must stay within the
@@ -463,7 +461,7 @@ TARGET_BIN_share-latency-stream  := $(OBJ)/qld_sim
 TARGET_ARGS_share-latency-stream := --code r889.qct --rber 4e-3 --queues 4 --weights 4,2,1,2 \
                                     --latency-queues 3 --queue-jobs 128,64,32,40 --reserve 1 \
                                     --bucket-rate 32 --bucket-depth 288 --share-window 20000 \
-                                    --share-classes bulk --name latency-stream --seed 233
+                                    --share-classes bulk --name latency-stream
 
 # Queue 1 made latency class and back, and the latency queue 4 made bulk,
 # each while the queue holds jobs. Windows with a change are not measured.
@@ -475,7 +473,7 @@ TARGET_ARGS_share-class-change := --code r889.qct --rber 4e-3 --queues 5 --weigh
                                   --bucket-rate 64 --bucket-depth 1024 \
                                   --class-change 30000:1:2:latency --class-change 60000:4:1:bulk \
                                   --class-change 90000:1:3:bulk --share-window 20000 --share-report \
-                                  --name class-change --seed 239
+                                  --name class-change
 
 # latency bound: every bulk context on capped 60-iteration jobs, one bulk
 # queue correcting and reloading, latency jobs released at random phases
@@ -775,11 +773,29 @@ TOP_ARGS_latency-interleave-soft := --code r889_z64.qct --queues 3 --latency-que
                                     --bucket-depth 4096 --perf --assert-targets \
                                     --name interleave-soft --seed 167
 
+# Frame seeds of the fair-share scenarios, each run in turn and each held to
+# the figure of dv/tests/known_misses.txt. The other scenarios carry their
+# seed in their options.
+TARGET_SEEDS_share-team            := 7 1007 2007 3007
+TARGET_SEEDS_share-two             := 113 1113 2113 3113
+TARGET_SEEDS_share-even            := 113 1113 2113 3113
+TARGET_SEEDS_share-four            := 149 1149 2149 3149
+TARGET_SEEDS_share-binary          := 151 1151 2151 3151
+TARGET_SEEDS_share-four-open       := 149 1149 2149 3149
+TARGET_SEEDS_share-binary-open     := 151 1151 2151 3151
+TARGET_SEEDS_share-binary-c3       := 151 1151 2151 3151
+TARGET_SEEDS_share-team-flat       := 7 1007 2007 3007
+TARGET_SEEDS_share-closed          := 113 1113 2113 3113
+TARGET_SEEDS_share-short           := 149 1149 2149 3149
+TARGET_SEEDS_share-soft            := 131 1131 2131 3131
+TARGET_SEEDS_share-latency-stream  := 233 1233 2233 3233
+TARGET_SEEDS_share-class-change    := 239 1239 2239 3239
+
 define target_rule
 .PHONY: target-$(1)
 target-$(1): $$(TARGET_BIN_$(1))
-	OBJ=$(OBJ) bash dv/run_target.sh target-$(1) $$(TARGET_BIN_$(1)) $$(TARGET_ARGS_$(1)) \
-	  --assert-targets +verilator+rand+reset+2
+	OBJ=$(OBJ) bash dv/run_target.sh target-$(1) '$$(TARGET_SEEDS_$(1))' $$(TARGET_BIN_$(1)) \
+	  $$(TARGET_ARGS_$(1)) --assert-targets +verilator+rand+reset+2
 endef
 
 $(foreach name,$(TARGET_NAMES),$(eval $(call target_rule,$(name))))
@@ -792,10 +808,14 @@ target-latency: $(addprefix target-,$(filter latency-%,$(TARGET_NAMES)))
 
 TARGET_TESTS += target-util target-share target-latency
 
+# The harness status is written beside the make test log, because make returns
+# 2 for any failed recipe and a known miss must be told from a functional error
 define top_rule
 .PHONY: top-$(1)
 top-$(1): $$(TOP_BIN_$(1))
-	$$(TOP_BIN_$(1)) $$(TOP_ARGS_$(1)) +verilator+rand+reset+2 $$(call cover_file,top-$(1))
+	@mkdir -p $(OBJ)/test_logs
+	$$(TOP_BIN_$(1)) $$(TOP_ARGS_$(1)) +verilator+rand+reset+2 $$(call cover_file,top-$(1)); \
+	  status=$$$$?; echo $$$$status > $(OBJ)/test_logs/top-$(1).exit; exit $$$$status
 endef
 
 $(foreach name,$(TOP_NAMES) $(TOP_PENDING),$(eval $(call top_rule,$(name))))

@@ -156,7 +156,7 @@ outside CI because of their length:
 
 | Target | Run |
 |---|---|
-| make target-util, target-share, target-latency | The requirements' targets at the default build (target-share-binary-c3 at z64c3), each failing on a miss that dv/tests/known_misses.txt does not list |
+| make target-util, target-share, target-latency | The requirements' targets at the default build (target-share-binary-c3 at z64c3), each fair-share scenario on four frame seeds. A rule fails on a functional error and on a miss beyond the figure that dv/tests/known_misses.txt lists for it |
 | make elab-default | The elaboration check of make elab at the default build |
 | make coverage | Line and branch coverage per unit and the functional cover points |
 | make cover-admit | Line and branch coverage of qld_admit from its own testbench alone |
