@@ -30,13 +30,23 @@ rules modelled are these:
   charge that would take a deficit below -DEBT_LIMIT is forgiven, and a queue
   idle for SHARE_GRACE cycles has its deficit cleared. Grace is counted to the
   cycle, with no prescaler.
-- Admission. Latency queues first, to the reserved context, or to a shared one
-  while no bulk head waits. Bulk admissions take the first non-empty tier of
-  entitled, displaced (or waiting at +CREDIT_LIMIT) and key, with the key
-  (D - J x (N + 1)) / weight, queues that hold no context ahead of those that
-  hold one in the key tier, and round-robin after the latest admitted queue on
-  equal keys. One admission is made at most every three cycles, so each
-  admission sees the N of the one before.
+- Admission. Latency heads go first, in round-robin order after the latest
+  latency admission, to the reserved context, or to a shared one while no bulk
+  head waits. With the reserve cleared a latency head may also take a shared
+  context while no context holds a latency job. Bulk admissions take the first
+  non-empty tier of overdue, entitled, displaced (or waiting at
+  +CREDIT_LIMIT) and key. A queue is overdue once 64 bulk admissions of other
+  queues have passed it over while it had a head waiting. Its count restarts
+  at its own admission and whenever it has no head. The overdue tier goes in
+  round-robin order after the latest bulk admission. The entitled, displaced
+  and key tiers go by the key (D - J x (N + 1)) / weight, with queues that
+  hold no context ahead of those that hold one in the key tier, and
+  round-robin after the latest admitted queue on equal keys. One admission is
+  made at most every three cycles, so each admission sees the N of the one
+  before. This is the displaced-key order of ``--admit-order``, and Table 5
+  lists the others. The keyed order of Table 3 (``--admit-order keyed``) ranks
+  the latency heads and every bulk tier by the key, has no overdue tier, and
+  admits no latency job to a shared context while a bulk head waits.
 - Pass pick. Priority, then the larger pick key (deficit saturated to 16 bits,
   or deficit per unit of weight), then round-robin after the context of the
   latest pass start. A context that has just run can start again only after
@@ -114,6 +124,9 @@ up to one load earlier.
 - Back-pressure, aborts, input errors, stray beats and reset. The sense source
   sends its segments in a fixed rotation where the harness draws them at
   random, and the output is never held.
+- Record-only heads. Every descriptor is valid and every queue stays enabled,
+  so no head completes without a load and the record-only tier of admission
+  (interface specification, section 8.1) is never used.
 - Snapshot jitter. Windows are exactly 20,000 cycles long.
 
 2. Measurement
@@ -140,8 +153,11 @@ Two scenarios need a further rule:
 
 Each run also reports the issue rate over the cycles of each full window in
 which two or more contexts are occupied, the held passes (counted as
-PERF_HELD counts them), the longest absence of each queue (cycles with a head
-waiting and no context held) and the jobs completed.
+PERF_HELD counts them), and for each queue its longest absence (cycles with a
+head waiting and no context held), its longest wait (cycles from a head
+reaching the front of its queue to its admission), the most bulk admissions of
+other queues during one wait of a bulk head (passed over) and the jobs
+completed.
 
 3. Scenarios
 ============
@@ -150,7 +166,10 @@ Every scenario runs at the default build (Z = 256, four contexts unless stated)
 on code r889 (144 slots, H = 0) with hard reads at RBER 4e-3 and cap 20 unless
 Table 2 says otherwise. Jobs are submitted round robin over the queues that
 still have jobs. ``qld_ref share --scenario NAME`` runs one of them, and every
-option given with it replaces the scenario's own value.
+option given with it replaces the scenario's own value. ``--scenario all`` runs
+every scenario but the four wait scenarios, which ``--scenario waits`` runs.
+Each wait scenario keeps one queue with few jobs beside queues that stay
+backlogged, so it shows how long that queue waits for admission.
 
 .. table:: Table 2. Scenarios of the model
 
@@ -174,6 +193,13 @@ option given with it replaces the scenario's own value.
                                                                     reported
    latency-stream  4:2:1:1, latency 1     set      128, 64, 32, 32  Latency queue backlogged with 60 jobs,
                                                    and 60           BUCKET_RATE 32, BUCKET_DEPTH 4,096
+   wait-bulk       1,8,8,8,8, latency 1   set      5, then 60 each  BUCKET_RATE 64, BUCKET_DEPTH 1,064,
+                                                                    reported
+   wait-limit      1,4,4,4                set      5, then 60 each  CREDIT_LIMIT 0 whatever the rules
+                                                                    give, reported
+   wait-latency    1,1, latency 1 and 8   set      60, 0, 5, 60     Queue 1 has no jobs, latency queues 2
+                                                                    and 3, reported
+   wait-open       1,1,1, latency 8       cleared  60 each, then 5  Reported
    ==============  =====================  =======  ===============  ========================================
 
 No committed code has a pass of about 120 slots, so the short scenario takes
@@ -188,12 +214,13 @@ gives, for each scenario, the worst error of its judged queues over the three
 seeds: every queue, except the weight-8 and weight-4 queues of team and the
 bulk queues of latency-stream. Rows 2 to 15 change one value of the rule set
 as written (row 1), and rows 16 to 26 change the structure of the rules, as
-described after the table. Each row is printed by ``make share-model`` with
-SHARE_RULES set to the options of its changes alone (for example
-``SHARE_RULES='--quantum 4'`` for row 2), since an option not given keeps the
-rule set as written. An asterisk marks a miss of the 10% target. Every
-job completed in every run, and the issue rate with two or more contexts
-occupied was at least 91.6% in every full window of every run.
+described after the table. Every row uses the keyed admission order of
+section 1.1. Each row is printed by ``make share-model`` with SHARE_RULES set
+to ``--admit-order keyed`` and the options of its changes (for example
+``SHARE_RULES='--admit-order keyed --quantum 4'`` for row 2), since an option
+not given keeps the rule set as written. An asterisk marks a miss of the 10%
+target. Every job completed in every run, and the issue rate with two or more
+contexts occupied was at least 91.6% in every full window of every run.
 
 .. table:: Table 3. Worst error per scenario and rule set, in percent
 
@@ -260,8 +287,9 @@ option of ``qld_ref share``, given in parentheses.
 5. Chosen Rules
 ===============
 
-Row 21 of Table 3 is the rule set chosen. Its values are given in Table 4,
-with its two structural changes, both built in the RTL.
+The rule set chosen is row 21 of Table 3 with the displaced-key admission
+order of section 1.1, overdue at 64 pass-overs. Its values are given in
+Table 4, with its four structural changes, all built in the RTL.
 
 .. table:: Table 4. Chosen rules
 
@@ -280,47 +308,115 @@ with its two structural changes, both built in the RTL.
                          > 0) at another bulk admission
    Grace credit          A queue within SHARE_GRACE counts    New
                          in W and gains credit
+   Admission order       Displaced-key: overdue tier at 64    Was keyed, every tier and the latency class
+                         pass-overs, round-robin, latency     by key
+                         heads round-robin, one latency job
+                         beside bulk with the reserve
+                         cleared, displaced tier by key
    ====================  ===================================  ===========================================
 
-Both structural changes keep the credit identity, because forfeits and
-forgiveness are counted as before and only the set of queues that gain in a
-round changes. With F4 4 a queue is eligible only when its weight is worth a
-whole bulk context, so at 4:2:1:1 on three bulk contexts only the weight-4
-queue is entitled.
+Grace credit and the displaced rule keep the credit identity, because
+forfeits and forgiveness are counted as before and only the set of queues that
+gain in a round changes. The admission order changes no credit. With F4 4 a
+queue is eligible only when its weight is worth a whole bulk context, so at
+4:2:1:1 on three bulk contexts only the weight-4 queue is entitled.
 
-No queue was seen to wait without bound under any rule set of Table 3. A
-waiting queue gains credit until it reaches +CREDIT_LIMIT, where it counts as
-displaced, and at most B - 1 contexts go to entitled queues, so every waiting
-queue reaches tier 2 in a bounded time. This is an argument from the rules and
-the runs below, not a proof. At
-NUM_CTX 3 with the reserve set at 8:4:2:1 (binary-c3) and at weights 4,4,4,4
-and twelve of 1 (team-flat) every job completed, and the longest absence was
-24,440 cycles (weight-1 queue of binary-c3) and 47,464 cycles (a weight-1
-queue of team-flat). A weight-1 queue of team-flat is owed one job of 1,330
-slots in about 37,000 cycles. Tier 2 orders its queues by the admission key,
-so a heavier displaced queue goes ahead of a weight-1 queue at +CREDIT_LIMIT.
-To look for a queue held back by that, weights 4 x 8 and 1 x 8 on four
-contexts (heavy queues outnumbering the contexts) were run with the rules as
-written and with the chosen rules. The weight-1 queues waited at most 49,000
-to 61,000 cycles, about the 53,000 cycles in which each is owed one job, and
-every job completed.
+The admission order was chosen from the orders in Table 5, each run with the
+other rules of Table 4. Displaced-rr orders the displaced tier round-robin,
+limit-tier puts the queues waiting at +CREDIT_LIMIT in a tier of their own,
+round-robin, ahead of the displaced tier, and a suffix gives the overdue
+threshold. The team and team-flat columns give the worst error of the judged
+queues (for team-flat, every queue) over seeds 7, 1 and 2. The wait-bulk
+columns give the longest wait of its weight-1 queue 0 and the most times that
+queue was passed over, over the same seeds. Every other scenario of
+``--scenario all`` gives the same worst error under every order, except that
+displaced-key-16 also raises binary-open to 22.6% and binary to 63.0%.
+
+.. table:: Table 5. Admission orders tried (make share-model)
+
+   ==================  ==============  =========  =======  =========  ===============  ==========
+   ``--admit-order``   Displaced tier  Overdue    team     team-flat  wait-bulk,       Passed
+                                       at                             wait (cycles)    over
+   ==================  ==============  =========  =======  =========  ===============  ==========
+   keyed               By key          Never      34.5%    165.2%     329,662          182
+   displaced-rr-255    Round-robin     255        77.6%    124.4%     53,155           28
+   displaced-key-255   By key          255        34.5%    165.2%     329,662          182
+   limit-tier-255      By key          255        40.7%    124.1%     53,106           29
+   limit-tier          By key          64         40.7%    124.1%     53,106           29
+   displaced-key-32    By key          32         41.5%    165.2%     62,734           32
+   displaced-key-16    By key          16         100.0%   133.0%     34,900           16
+   displaced-key       By key          64         34.5%    165.2%     120,735          64
+   ==================  ==============  =========  =======  =========  ===============  ==========
+
+Each row is printed by ``make share-model SHARE_SCENARIOS=all`` and ``make
+share-model SHARE_SCENARIOS=waits``, with ``SHARE_OPTIONS='--admit-order
+ORDER'`` for every row but the last. Of the orders that leave every scenario
+of ``--scenario all`` as the keyed order has it, displaced-key at 64 is the
+only one whose overdue tier admits the weight-1 queue of wait-bulk before the
+other queues run out of jobs. A round-robin displaced tier, an at-limit tier
+or a threshold of 32 or less raises the error of the weight-8 and weight-4
+queues of team, whose heads are passed over up to 45 times. The cost is a
+longer wait in wait-bulk than under displaced-rr-255 or limit-tier.
+
+The chosen order limits every wait by a count of admissions. A bulk head
+whose queue has been passed over 64 times is overdue, and the overdue tier
+goes ahead of every other bulk tier in round-robin order, so a bulk head is
+admitted before its queue has been passed over 64 + NUM_QUEUES - 1 times. A
+latency head is admitted after at most NUM_QUEUES - 1 latency admissions of
+other queues. With the reserve set the reserved context alone provides them,
+and with the reserve cleared the head takes the first free context once no
+context holds a latency job. Bulk admissions go on while a bulk head waits,
+because latency work then holds at most the reserved context, or one context
+with the reserve cleared, and every job ends within iter_cap + 1 passes. The
+interface specification (section 8.1) gives the bound of the RTL.
+
+No scenario of Table 2 other than the wait scenarios brings a queue near the
+overdue tier. In ``make share-model`` no head was passed over more than 45
+times (a weight-1 queue of team). Table 6 gives the longest wait of the queue
+with few jobs in each wait scenario under the keyed and the chosen order.
+Under the keyed order that queue, in three of the four scenarios, is admitted
+only once the other queues run out of jobs, so its wait grows with their work.
+Under the chosen order the weight-1 queue of wait-bulk does not lead the
+displaced tier by key while the weight-8 queues are backlogged, and it is
+admitted from the overdue tier after exactly 64 pass-overs at every seed. In
+wait-limit the weight-4 queues end their jobs below the credit limit, so the
+weight-1 queue at the limit is displaced and admitted under either order.
+
+.. table:: Table 6. Longest wait of the light queue in the wait scenarios, cycles
+
+   ============  =====================  ============================  ============================
+   Scenario      Queue                  Keyed order, seeds 7, 1, 2    Chosen order, seeds 7, 1, 2
+   ============  =====================  ============================  ============================
+   wait-bulk     0 (bulk, weight 1)     322,928, 329,662, 325,696     118,963, 120,735, 119,914
+   wait-limit    0 (bulk, weight 1)     21,056, 18,225, 20,040        21,056, 18,225, 20,040
+   wait-latency  2 (latency, weight 1)  107,618, 104,298, 106,539     4,906, 4,891, 4,919
+   wait-open     3 (latency, weight 8)  237,918, 239,253, 236,072     2,373, 2,661, 2,661
+   ============  =====================  ============================  ============================
+
+The chosen figures come from ``make share-model SHARE_SCENARIOS=waits`` and
+the keyed ones from the same command with ``SHARE_OPTIONS='--admit-order
+keyed'``. Every job completed in every run. In the keyed runs the light queue
+of wait-bulk was passed over up to 182 times, and with twice the jobs in every
+other queue (``--queue-jobs 5,120,120,120,120,120``) its wait doubled to
+649,720 cycles at seed 7.
 
 6. Predicted Figures
 ====================
 
 ``make share-model`` runs every scenario with the chosen rules at seeds 7, 1
-and 2 and prints, per scenario, each queue's worst error, longest absence and
-jobs completed, the slots forfeited and forgiven and the issue rate of every
-window with two or more contexts occupied, then a summary with the worst error, the worst issue rate, the
-held passes and whether every job completed. SHARE_RULES, SHARE_SEEDS,
+and 2 and prints, per scenario, each queue's worst error, longest absence,
+longest wait, pass-overs and jobs completed, the slots forfeited and forgiven
+and the issue rate of every window with two or more contexts occupied, then a
+summary with the worst error, the worst issue rate, the held passes and
+whether every job completed. SHARE_RULES, SHARE_SEEDS,
 SHARE_SCENARIOS and SHARE_OPTIONS replace the rules, the seeds, the scenario
 list and further options. From an empty cache it takes about 100 s (the
 build and the decode of about 1,300 frames a seed on two threads), and about
-4 s once the cache in the build folder holds them. Table 5 gives its figures,
+4 s once the cache in the build folder holds them. Table 7 gives its figures,
 with the error of the judged queues at each seed and the worst issue rate over
 the three seeds.
 
-.. table:: Table 5. Predicted figures with the chosen rules (make share-model)
+.. table:: Table 7. Predicted figures with the chosen rules (make share-model)
 
    ==============  ====================  ===================  ======  ============  =====================
    Scenario        Judged queues         Worst error, seeds   Issue   Held passes,  Target
@@ -351,7 +447,9 @@ In team the weight-1 queues are off by up to 190.2%, as the arithmetic of
 one pass being 26% of their window share leads one to expect. Their longest
 absence is 58,323 cycles, against 7,573 for the weight-8 queues and 14,062 for
 the weight-4 queues. A weight-1 queue of team is owed one job in about 48,000
-cycles.
+cycles. No queue of team is entitled, so a weight-8 or weight-4 queue that
+loses its context at a job end and is owed credit waits in the displaced tier,
+where its key leads that of every weight-1 queue.
 
 6.1 Why the Misses Remain
 -------------------------
@@ -385,10 +483,10 @@ The model shows four causes, in order of their weight.
    1,330 / (1,330 + 0.91 x (305 + T)) of the slots with a firmware turnaround of
    T cycles, which is below 72.5% (its limit for 10%) once T is above about 250
    cycles. With the chosen rules the model meets 10% up to a turnaround of about
-   100 cycles, as Table 6 shows, because the weight-3 queue does not hold every
+   100 cycles, as Table 8 shows, because the weight-3 queue does not hold every
    pass while it runs.
 
-.. table:: Table 6. Closed loop at 3:1 against the firmware turnaround, chosen rules
+.. table:: Table 8. Closed loop at 3:1 against the firmware turnaround, chosen rules
 
    ==========  =======================
    Turnaround  Worst error, seeds 7, 1
@@ -401,7 +499,7 @@ The model shows four causes, in order of their weight.
    500         44.8, 42.3, 41.3%
    ==========  =======================
 
-The figures of Table 6 come from ``make share-model SHARE_SCENARIOS=closed
+The figures of Table 8 come from ``make share-model SHARE_SCENARIOS=closed
 SHARE_OPTIONS='--closed-loop T'``.
 
 The soft scenario misses by arithmetic. A turn-taking weight-1 queue needs
@@ -413,7 +511,7 @@ context cannot take more than every other pass.
 7. Model Against the RTL
 ========================
 
-Table 7 sets the worst error that the model predicts for each scenario beside
+Table 9 sets the worst error that the model predicts for each scenario beside
 the figures that the RTL gives with the same rules. The default-build column is
 measured by make target-share-NAME (target-share-four and target-share-binary
 for four and binary) and the Z = 64 column by the CI tests top-share-two,
@@ -424,7 +522,7 @@ top-share-soft and top-share-latency-stream. The RTL runs draw their frames
 from other seeds than the model, so single figures differ by a pass or two of
 the lightest queue, which is 11% to 26% of its window share.
 
-.. table:: Table 7. Worst error per scenario, model and RTL
+.. table:: Table 9. Worst error per scenario, model and RTL
 
    ============================  ==================  ============================  ============================
    Scenario                      Model, worst of     RTL, default build            RTL, Z = 64

@@ -41,12 +41,15 @@ constexpr double kTarget    = 0.10;
 
 constexpr std::array<int, 8> kHardTable{{4, 3, 2, 1, -4, -3, -2, -1}};
 constexpr std::array<int, 8> kSoftTable{{1, 2, 4, 7, -1, -2, -4, -7}};
+constexpr long kOverdue     = 64;
 const char* const kDisplacedNames[] = {"ended", "owed", "limit", "ended-owed"};
 
 // -----------------------------------------------------------------------------
 // Rules and scenarios
 // -----------------------------------------------------------------------------
 enum Displaced { DISPLACED_ENDED = 0, DISPLACED_OWED = 1, DISPLACED_LIMIT = 2, DISPLACED_BOTH = 3 };
+enum AdmitOrder { ADMIT_KEYED = 0, ADMIT_DISPLACED_RR = 1, ADMIT_DISPLACED_KEY = 2, ADMIT_LIMIT_TIER = 3 };
+const char* const kAdmitNames[] = {"keyed", "displaced-rr", "displaced-key", "limit-tier"};
 
 struct Rules {
   int quantum           = 8;
@@ -57,6 +60,8 @@ struct Rules {
   int job_term          = 1024;
   bool no_context_first = true;
   bool per_weight       = false;
+  int admit_order       = ADMIT_DISPLACED_KEY;
+  long overdue          = kOverdue;  // pass-overs that make a head overdue
 
   // Variants of the rule set, each off or as written by default
   int displaced         = DISPLACED_ENDED;
@@ -90,6 +95,7 @@ struct Scenario {
   int bucket_depth      = 0;
   int goal              = GOAL_ALL;
   int heavy_weight      = 0;
+  int credit_limit      = -1;  // -1 keeps the rules' CREDIT_LIMIT
 };
 
 std::vector<int> expand_list(const std::string& option, const std::string& text, long low, long high);
@@ -159,6 +165,31 @@ Scenario preset(const std::string& name) {
     s.reserve = true;
     s.bucket_rate = 32;
     s.bucket_depth = 4096;
+  } else if (name == "wait-bulk") {
+    s.weights = {1, 8, 8, 8, 8, 1};
+    s.latency = {5};
+    s.queue_jobs = {5, 60, 60, 60, 60, 60};
+    s.reserve = true;
+    s.bucket_rate = 64;
+    s.bucket_depth = 1064;
+    s.goal = GOAL_REPORT;
+  } else if (name == "wait-limit") {
+    s.weights = {1, 4, 4, 4};
+    s.queue_jobs = {5, 60, 60, 60};
+    s.reserve = true;
+    s.credit_limit = 0;
+    s.goal = GOAL_REPORT;
+  } else if (name == "wait-latency") {
+    s.weights = {1, 1, 1, 8};
+    s.latency = {2, 3};
+    s.queue_jobs = {60, 0, 5, 60};
+    s.reserve = true;
+    s.goal = GOAL_REPORT;
+  } else if (name == "wait-open") {
+    s.weights = {1, 1, 1, 8};
+    s.latency = {3};
+    s.queue_jobs = {60, 60, 60, 5};
+    s.goal = GOAL_REPORT;
   } else {
     throw UsageError("unknown scenario " + name);
   }
@@ -168,6 +199,7 @@ Scenario preset(const std::string& name) {
 const std::vector<std::string> kScenarios{"two",       "even",      "four-open", "binary-open", "four",
                                           "binary",    "team",      "binary-c3", "team-flat",   "closed",
                                           "short",     "soft",      "latency-stream"};
+const std::vector<std::string> kWaitScenarios{"wait-bulk", "wait-limit", "wait-latency", "wait-open"};
 
 // -----------------------------------------------------------------------------
 // Options
@@ -205,9 +237,10 @@ struct Options {
 };
 
 std::string usage() {
-  return "usage: qld_ref share [--scenario NAME|all] [options]\n"
+  return "usage: qld_ref share [--scenario NAME|all|waits] [options]\n"
          "scenarios: two even four-open binary-open four binary team binary-c3 team-flat closed\n"
          "           short soft latency-stream (or custom, from the options alone)\n"
+         "waits:     wait-bulk wait-limit wait-latency wait-open, not in all (--scenario waits)\n"
          "  --weights LIST          queue weights, W or WxN items\n"
          "  --reserve 0|1           reserve bit (highest context for the latency class)\n"
          "  --contexts N            NUM_CTX, 2 to 8\n"
@@ -231,6 +264,12 @@ std::string usage() {
          "  --job-term J            job term of the admission key in slots (1024)\n"
          "  --no-context-first on|off  queues without a context first in the key tier (on)\n"
          "  --pick-key deficit|per-weight  pass pick key (deficit)\n"
+         "  --admit-order ORDER[-N] displaced-key: overdue tier, round-robin latency heads, latency\n"
+         "                          room beside bulk, displaced tier by key (default);\n"
+         "                          displaced-rr: as displaced-key with the displaced tier round-robin;\n"
+         "                          limit-tier: as displaced-key with an at-limit tier, round-robin,\n"
+         "                          ahead of the displaced tier; keyed: every tier by key, no overdue\n"
+         "                          tier; -N makes a head overdue at N pass-overs, not 64\n"
          "variants:\n"
          "  --displaced RULE        a waiting queue is marked displaced at another admission when\n"
          "                          its job has ended (ended), it is owed credit (owed), both\n"
@@ -272,6 +311,8 @@ Options parse_options(int argc, char** argv) {
     if (option == "--scenario") {
       if (value == "all") {
         options.scenarios.insert(options.scenarios.end(), kScenarios.begin(), kScenarios.end());
+      } else if (value == "waits") {
+        options.scenarios.insert(options.scenarios.end(), kWaitScenarios.begin(), kWaitScenarios.end());
       } else {
         std::stringstream list(value);
         std::string name;
@@ -297,6 +338,22 @@ Options parse_options(int argc, char** argv) {
     } else if (option == "--pick-key") {
       if (value != "deficit" && value != "per-weight") throw UsageError("--pick-key takes deficit or per-weight");
       r.per_weight = value == "per-weight";
+    } else if (option == "--admit-order") {
+      const size_t dash = value.rfind('-');
+      const bool threshold = dash != std::string::npos && dash + 1 < value.size() &&
+                             value.find_first_not_of("0123456789", dash + 1) == std::string::npos;
+      const std::string order = threshold ? value.substr(0, dash) : value;
+      if (order == "keyed") {
+        if (threshold) throw UsageError("--admit-order keyed takes no overdue threshold");
+        r.admit_order = ADMIT_KEYED;
+      } else if (order == "displaced-key" || order == "displaced-rr" || order == "limit-tier") {
+        r.admit_order = order == "displaced-key"  ? ADMIT_DISPLACED_KEY
+                        : order == "displaced-rr" ? ADMIT_DISPLACED_RR
+                                                  : ADMIT_LIMIT_TIER;
+        if (threshold) r.overdue = parse_long(option, value.substr(dash + 1), 1, 255);
+      } else {
+        throw UsageError("--admit-order takes displaced-key[-N], displaced-rr[-N], limit-tier[-N] or keyed");
+      }
     } else if (option == "--displaced") {
       if (value != "ended" && value != "owed" && value != "limit" && value != "ended-owed") {
         throw UsageError("--displaced takes ended, owed, ended-owed or limit");
@@ -509,6 +566,10 @@ struct Queue {
   long submit_at   = 0;    // closed loop
   long absent_from = -1;
   long absent_worst = 0;
+  long passed_over = 0;    // bulk admissions of other queues since the head arrived
+  long passed_worst = 0;
+  long head_since  = -1;
+  long head_worst  = 0;
 
   int waiting() const { return static_cast<int>(submitted - admitted); }
   bool backlogged() const { return waiting() > 0 || undecided > 0; }
@@ -567,6 +628,8 @@ class Model {
   RunResult run(bool verbose);
   void set_trace(bool trace) { trace_ = trace; }
   long absence(int q) const { return queues_[q].absent_worst; }
+  long head_wait(int q) const { return queues_[q].head_worst; }
+  long passed_over(int q) const { return queues_[q].passed_worst; }
   size_t done(int q) const { return queues_[q].completed; }
   size_t jobs(int q) const { return queues_[q].jobs.size(); }
 
@@ -588,6 +651,8 @@ class Model {
   long context_key(int c) const;
   double admit_key(int q) const;
   int admit_bulk(long t, const std::vector<int>& free_contexts);
+  int round_robin(int last, const std::vector<bool>& candidates) const;
+  bool latency_held() const;
   void start_job(long t, int c, int q);
   RunResult report(bool verbose);
 
@@ -615,6 +680,8 @@ class Model {
   long forgiven_ = 0;
   long last_admit_ = -kAdmitGap;
   int last_admit_queue_ = -1;
+  int last_latency_queue_ = -1;
+  int last_bulk_queue_ = -1;
   int in_seg_ = -1;
   int in_seg_beats_ = 0;
   int in_rr_ = 0;
@@ -685,6 +752,16 @@ void Model::start_job(long t, int c, int q) {
   queue.displaced = false;
   last_admit_ = t;
   last_admit_queue_ = q;
+  if (queue.latency) {
+    last_latency_queue_ = q;
+  } else {
+    last_bulk_queue_ = q;
+  }
+
+  queue.head_worst = std::max(queue.head_worst, t - queue.head_since);
+  queue.head_since = queue.waiting() > 0 ? t : -1;
+  queue.passed_worst = std::max(queue.passed_worst, queue.passed_over);
+  queue.passed_over = 0;
 }
 
 // Entitled queues, and whether backlogged bulk queues outnumber the bulk contexts
@@ -711,10 +788,35 @@ void Model::entitle() {
   for (int i = 0; i < static_cast<int>(eligible.size()) && i < bulk_contexts_ - 1; ++i) entitled_[eligible[i]] = true;
 }
 
+// First candidate in round-robin order after queue last
+int Model::round_robin(int last, const std::vector<bool>& candidates) const {
+  const int queues = static_cast<int>(queues_.size());
+  for (int step = 1; step <= queues; ++step) {
+    const int q = (last + step + queues) % queues;
+    if (candidates[q]) return q;
+  }
+  return -1;
+}
+
+bool Model::latency_held() const {
+  for (const Context& ctx : contexts_) {
+    if (ctx.state != CTX_FREE && queues_[jobs_[ctx.job].queue].latency) return true;
+  }
+  return false;
+}
+
 // Tiered bulk admission to the first free shared context
 int Model::admit_bulk(long t, const std::vector<int>& free_contexts) {
+  enum { TIER_OVERDUE, TIER_ENTITLED, TIER_AT_LIMIT, TIER_DISPLACED, TIER_LIMIT, TIER_KEY, TIER_KEY_HELD, TIERS };
   const int queues = static_cast<int>(queues_.size());
   if (free_contexts.empty()) return -1;
+  const bool overdue = rules_.admit_order != ADMIT_KEYED;
+  const bool limit_tier = rules_.admit_order == ADMIT_LIMIT_TIER;
+  std::vector<bool> round_robin_tier(TIERS, false);
+  round_robin_tier[TIER_OVERDUE]   = overdue;
+  round_robin_tier[TIER_AT_LIMIT]  = limit_tier;
+  round_robin_tier[TIER_DISPLACED] = rules_.admit_order == ADMIT_DISPLACED_RR;
+  round_robin_tier[TIER_LIMIT]     = rules_.admit_order == ADMIT_DISPLACED_RR;
 
   entitle();
   const std::vector<bool>& entitled = entitled_;
@@ -725,29 +827,46 @@ int Model::admit_bulk(long t, const std::vector<int>& free_contexts) {
     const Queue& queue = queues_[q];
     if (queue.latency || queue.waiting() == 0) continue;
     const bool at_limit = queue.held == 0 && queue.deficit >= rules_.credit_limit;
-    if (entitled[q] && queue.held == 0) {
-      tier[q] = 0;
+    if (overdue && queue.passed_over >= rules_.overdue) {
+      tier[q] = TIER_OVERDUE;
+    } else if (entitled[q] && queue.held == 0) {
+      tier[q] = TIER_ENTITLED;
+    } else if (limit_tier && at_limit) {
+      tier[q] = TIER_AT_LIMIT;
     } else if (queue.displaced) {
-      tier[q] = 1;
+      tier[q] = TIER_DISPLACED;
     } else if (at_limit) {
-      tier[q] = rules_.limit_after ? 2 : 1;
+      tier[q] = rules_.limit_after ? TIER_LIMIT : TIER_DISPLACED;
     } else {
-      tier[q] = rules_.no_context_first && queue.held > 0 ? 4 : 3;
+      tier[q] = rules_.no_context_first && queue.held > 0 ? TIER_KEY_HELD : TIER_KEY;
+    }
+  }
+  int first = TIERS;
+  for (int q = 0; q < queues; ++q) {
+    if (tier[q] >= 0) first = std::min(first, tier[q]);
+  }
+  if (first == TIERS) return -1;
+
+  // round-robin tiers after the last bulk admission, the others by key
+  int best = -1;
+  if (round_robin_tier[first]) {
+    std::vector<bool> members(queues);
+    for (int q = 0; q < queues; ++q) members[q] = tier[q] == first;
+    best = round_robin(last_bulk_queue_, members);
+  } else {
+    for (int step = 1; step <= queues; ++step) {
+      const int q = (last_admit_queue_ + step + queues) % queues;
+      if (tier[q] != first) continue;
+      if (best < 0 || admit_key(q) > admit_key(best)) best = q;
     }
   }
 
-  int best = -1;
-  for (int step = 1; step <= queues; ++step) {
-    const int q = (last_admit_queue_ + step + queues) % queues;
-    if (tier[q] < 0) continue;
-    if (best < 0 || tier[q] < tier[best] || (tier[q] == tier[best] && admit_key(q) > admit_key(best))) best = q;
-  }
-  if (best < 0) return -1;
-
-  // displaced marks on every other waiting queue whose job has ended
+  // displaced marks and pass-over counts on every other waiting queue
   for (int q = 0; q < queues; ++q) {
     Queue& queue = queues_[q];
-    if (q == best || queue.latency || queue.waiting() == 0 || queue.held > 0) continue;
+    if (q == best || queue.latency || queue.waiting() == 0) continue;
+    ++queue.passed_over;
+    if (queue.held > 0) continue;
     const bool owed = queue.deficit > 0;
     switch (rules_.displaced) {
       case DISPLACED_ENDED: queue.displaced = queue.displaced || queue.ended; break;
@@ -766,8 +885,20 @@ int Model::admit_bulk(long t, const std::vector<int>& free_contexts) {
 }
 
 void Model::admit(long t) {
-  if (t - last_admit_ < kAdmitGap) return;
   const int queues = static_cast<int>(queues_.size());
+  const bool bounded = rules_.admit_order != ADMIT_KEYED;
+
+  // a queue without a head restarts its wait and pass-over count
+  for (Queue& queue : queues_) {
+    if (queue.waiting() == 0) {
+      queue.head_since = -1;
+      queue.passed_over = 0;
+    } else if (queue.head_since < 0) {
+      queue.head_since = t;
+    }
+  }
+
+  if (t - last_admit_ < kAdmitGap) return;
   const int reserved = s_.reserve ? s_.contexts - 1 : -1;
   std::vector<int> shared;
   bool reserved_free = false;
@@ -781,25 +912,32 @@ void Model::admit(long t) {
   }
   if (shared.empty() && !reserved_free) return;
 
-  // latency class first, to the reserved context or to a shared one while no bulk head waits
+  // latency class first, by key or round-robin after the last latency admission
   bool bulk_waits = false;
   int latency = -1;
+  std::vector<bool> latency_heads(queues, false);
   for (int step = 1; step <= queues; ++step) {
     const int q = (last_admit_queue_ + step + queues) % queues;
     const Queue& queue = queues_[q];
     if (queue.waiting() == 0) continue;
     if (!queue.latency) {
       bulk_waits = true;
-    } else if (latency < 0 || admit_key(q) > admit_key(latency)) {
-      latency = q;
+    } else {
+      latency_heads[q] = true;
+      if (latency < 0 || admit_key(q) > admit_key(latency)) latency = q;
     }
   }
+  if (bounded) latency = round_robin(last_latency_queue_, latency_heads);
+
+  // The reserved context, or a shared one while no bulk head waits. With the
+  // reserve cleared every order but keyed also lets one latency job in beside bulk.
   if (latency >= 0) {
     if (reserved_free) {
       start_job(t, reserved, latency);
       return;
     }
-    if (!bulk_waits && !shared.empty()) {
+    const bool room = !bulk_waits || (bounded && !s_.reserve && !latency_held());
+    if (room && !shared.empty()) {
       start_job(t, shared.front(), latency);
       return;
     }
@@ -1137,6 +1275,8 @@ RunResult Model::run(bool verbose) {
   }
   for (Queue& queue : queues_) {
     if (queue.absent_from >= 0) queue.absent_worst = std::max(queue.absent_worst, t - queue.absent_from);
+    if (queue.head_since >= 0) queue.head_worst = std::max(queue.head_worst, t - queue.head_since);
+    queue.passed_worst = std::max(queue.passed_worst, queue.passed_over);
   }
   RunResult result = report(verbose);
   result.cycles = t;
@@ -1260,13 +1400,16 @@ RunResult run_scenario(const Scenario& s, const Options& options, bool print) {
     passes += length.passes;
   }
 
-  Model model(s, options.rules, code, slots, table.hold, jobs);
+  Rules rules = options.rules;
+  if (s.credit_limit >= 0) rules.credit_limit = s.credit_limit;
+  Model model(s, rules, code, slots, table.hold, jobs);
   if (print) {
     std::printf("scenario %s: %d queues, weights", s.name.c_str(), queues);
     for (int w : s.weights) std::printf(" %d", w);
     std::printf(", %d contexts, reserve %s, code %s (S %d, H %d), %zu jobs, %.2f passes a job\n", s.contexts,
                 s.reserve ? "set" : "cleared", code.name.c_str(), slots, table.hold, jobs.size(),
                 jobs.empty() ? 0.0 : static_cast<double>(passes) / jobs.size());
+    if (s.credit_limit >= 0) std::printf("  CREDIT_LIMIT %d for this scenario\n", s.credit_limit);
     if (!s.latency.empty() && s.bucket_rate > 0) {
       std::printf("  latency slots a window at most %ld (bucket rate x window + depth + one capped job)\n",
                   static_cast<long>(s.bucket_rate) * kWindow / 256 + s.bucket_depth +
@@ -1292,7 +1435,7 @@ RunResult run_scenario(const Scenario& s, const Options& options, bool print) {
   result.reported = s.goal == GOAL_REPORT;
 
   if (print) {
-    std::printf("  queue  weight  worst error  longest absence  jobs done\n");
+    std::printf("  queue  weight  worst error  longest absence  longest wait  passed over  jobs done\n");
     for (int q = 0; q < queues; ++q) {
       const QueueResult& cell = result.queues[q];
       char error[32];
@@ -1303,8 +1446,8 @@ RunResult run_scenario(const Scenario& s, const Options& options, bool print) {
       } else {
         std::snprintf(error, sizeof error, "-");
       }
-      std::printf("  %5d  %6d  %11s  %15ld  %4zu/%zu\n", q, s.weights[q], error, model.absence(q),
-                  model.done(q), model.jobs(q));
+      std::printf("  %5d  %6d  %11s  %15ld  %12ld  %11ld  %4zu/%zu\n", q, s.weights[q], error, model.absence(q),
+                  model.head_wait(q), model.passed_over(q), model.done(q), model.jobs(q));
     }
     std::printf("  %ld slots forfeited, %ld forgiven\n", result.forfeit, result.forgiven);
     std::string rates = "  issue rate per window, two or more contexts occupied (%):";
@@ -1330,9 +1473,10 @@ int share_main(int argc, char** argv) {
     const Rules& r = options.rules;
     const char* const rotating[] = {"off", "sum", "max"};
     std::printf("rules: QUANTUM %d, CREDIT_LIMIT %d, DEBT_LIMIT %d, SHARE_GRACE %ld, F4 %d, job term %d, "
-                "no-context-first %s, pick key %s\n",
+                "no-context-first %s, pick key %s, admit order %s, overdue %s\n",
                 r.quantum, r.credit_limit, r.debt_limit, r.grace, r.entitle, r.job_term,
-                r.no_context_first ? "on" : "off", r.per_weight ? "per-weight" : "deficit");
+                r.no_context_first ? "on" : "off", r.per_weight ? "per-weight" : "deficit",
+                kAdmitNames[r.admit_order], r.admit_order == ADMIT_KEYED ? "off" : std::to_string(r.overdue).c_str());
     std::printf("variants: displaced %s, grace credit %s, held %s, held entitled %s, limit leaves W %s, "
                 "limit after %s, rotating key %s, transfer %s\n",
                 kDisplacedNames[r.displaced], r.grace_credit ? "on" : "off", r.held ? "on" : "off",
