@@ -392,6 +392,23 @@ the builds they run on are given in dv/builds.mk. Table 5 lists them.
    top-z64-deficit-low   z64        A debt limit of 65,535 and one queue charged past
                                     -32,768 slots, so both keys saturate low (test list of
                                     dv/cover/cover.mk)
+   top-wait-light        z64c4      A weight-1 queue joins four weight-8 queues and a latency
+                                    queue, every head within the wait bound
+   top-wait-credit       z64c4      SHARE_LIMIT credit limit 0, a weight-1 queue beside three
+                                    weight-4 queues, every head within the wait bound
+   top-wait-abort        z64c4      Three jobs of a weight-1 queue wait behind weight-4 queues,
+                                    the queue is disabled and aborted, three ABORTED 4 records
+                                    in order within the bound and ABORT_STATUS back to 0
+   top-wait-desc         z64c4      A bad descriptor on a disabled weight-1 queue beside
+                                    weight-4 queues, its ABORTED DESC record within the bound
+   top-wait-latency      z64c4      Latency queues of weights 8 and 1 share the reserved
+                                    context in turn, latency wait bound
+   top-wait-open         z64c4      Reserve cleared, a latency job beside three bulk queues
+                                    takes the first free context
+   top-wait-open-abort   z64c4      The same with the latency queue aborted, its records
+                                    within the bound
+   top-bucket-refill     z64c4      BUCKET_DEPTH written again with the depth it holds at
+                                    BUCKET_RATE 0, BUCKET_LEVEL full in the next read
    unit-sched            several    Admission, deficits, bucket through rate and depth changes,
                                     bank S, chasing, stall stops, failed loads, bad heads,
                                     queue aborts, and record-only admissions against the
@@ -402,6 +419,13 @@ Each contract case fails when what it asks for did not happen: a sense fault
 kind never injected, an abort target never caught, no LLR rewrite landing
 during a load, no code-slot write tried both in use and idle, or no job that
 the model stalls.
+
+The wait tests count admissions at the ports, a sense request for one that
+loads and the ABORTED record of a head popped without a load for one that only
+records, and hold each waiting head to the bound of its class in section 8.1 of
+the interface specification. A queue held back joins the traffic late, and
+once it has finished the descriptors not yet sent are withdrawn, so a head that
+is never admitted fails the count while the others still run.
 
 The full target scenarios run outside CI as make target-util, target-share
 and target-latency at the default build, each of them failing on a miss that

@@ -685,6 +685,65 @@ TOP_ARGS_latency-toggle := --code r889_z64.qct --queues 5 --latency-queues 4 --q
                            --bucket-rate 128 --bucket-depth 4096 --latency-tokens --latency-target \
                            --perf --assert-targets --name ci-toggle --seed 223
 
+# Admission waits. Every head must be admitted within the bound of its class
+# (--wait-bound), and a held queue joins heavy traffic late. The runs end once
+# the held queues finish, and a head that is never admitted fails the bound
+# after about 80 admissions of other queues.
+WAIT_JOBS := --code r889_z64.qct --sense hard --rber 4e-3 --iter-cap 12 \
+             --llr 6,6,6,6,-6,-6,-6,-6 --offset 1 --limit 15 --wait-bound
+
+TOP_NAMES    += wait-light
+TOP_BIN_wait-light       := $(TB_SIM_Z64C4)
+TOP_ARGS_wait-light      := $(WAIT_JOBS) --queues 6 --weights 1,8,8,8,8,1 --latency-queues 5 \
+                            --bucket-depth 1064 --bucket-rate 64 --queue-jobs 1,90,90,90,90,200 \
+                            --keep-waiting 0,1,1,1,1,1 --hold 0:20000 --max-cycles 700000 \
+                            --seed 301
+
+TOP_NAMES    += wait-credit
+TOP_BIN_wait-credit      := $(TB_SIM_Z64C4)
+TOP_ARGS_wait-credit     := $(WAIT_JOBS) --queues 4 --weights 1,4,4,4 --share-limit 0,1280 \
+                            --queue-jobs 4,110,110,110 --keep-waiting 2,2,2,2 --hold 0:1000 \
+                            --max-cycles 500000 --seed 303
+
+TOP_NAMES    += wait-abort
+TOP_BIN_wait-abort       := $(TB_SIM_Z64C4)
+TOP_ARGS_wait-abort      := $(WAIT_JOBS) --queues 4 --weights 1,4,4,4 --queue-jobs 3,110,110,110 \
+                            --keep-waiting 0,2,2,2 --hold 0:5000 --wait-abort 0:disable \
+                            --max-cycles 500000 --seed 307
+
+TOP_NAMES    += wait-desc
+TOP_BIN_wait-desc        := $(TB_SIM_Z64C4)
+TOP_ARGS_wait-desc       := $(WAIT_JOBS) --queues 4 --weights 1,4,4,4 --queue-jobs 1,110,110,110 \
+                            --keep-waiting 0,2,2,2 --hold 0:5000 --wait-disabled 0 \
+                            --max-cycles 500000 --seed 311
+
+TOP_NAMES    += wait-latency
+TOP_BIN_wait-latency     := $(TB_SIM_Z64C4)
+TOP_ARGS_wait-latency    := $(WAIT_JOBS) --queues 4 --weights 1,1,1,8 --latency-queues 2,3 \
+                            --bucket-depth 5000 --bucket-rate 128 --queue-jobs 60,0,1,60 \
+                            --keep-waiting 2,0,0,2 --hold 2:5000 --max-cycles 200000 --seed 313
+
+TOP_NAMES    += wait-open
+TOP_BIN_wait-open        := $(TB_SIM_Z64C4)
+TOP_ARGS_wait-open       := $(WAIT_JOBS) --queues 4 --weights 1,1,1,8 --latency-queues 3 --reserve 0 \
+                            --bucket-depth 5000 --bucket-rate 256 --queue-jobs 60,60,60,1 \
+                            --keep-waiting 2,2,2,0 --hold 3:3000 --max-cycles 200000 --seed 317
+
+TOP_NAMES    += wait-open-abort
+TOP_BIN_wait-open-abort  := $(TB_SIM_Z64C4)
+TOP_ARGS_wait-open-abort := $(WAIT_JOBS) --queues 4 --weights 1,1,1,8 --latency-queues 3 --reserve 0 \
+                            --bucket-depth 5000 --bucket-rate 256 --queue-jobs 60,60,60,3 \
+                            --keep-waiting 2,2,2,0 --hold 3:3000 --wait-abort 3 --max-cycles 200000 \
+                            --seed 331
+
+# BUCKET_DEPTH written again with the depth it holds, at BUCKET_RATE 0
+TOP_NAMES    += bucket-refill
+TOP_BIN_bucket-refill    := $(TB_SIM_Z64C4)
+TOP_ARGS_bucket-refill   := --code r889_z64.qct --sense hard --rber 4e-3 --iter-cap 12 \
+                            --llr 6,6,6,6,-6,-6,-6,-6 --offset 1 --limit 15 --queues 3 \
+                            --latency-queues 2 --bucket-depth 2000 --bucket-rate 0 \
+                            --queue-jobs 12,12,3 --keep-waiting 1,1,0 --bucket-refills 3 --seed 337
+
 # Chased latency loads: a 2,000-cycle pause in mid-pass, a latency job
 # arriving while two bulk contexts alternate through bank S, and latency
 # segments interleaved with a bulk load

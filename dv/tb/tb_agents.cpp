@@ -36,6 +36,7 @@ const char* result_name(int result) {
 bool Bench::desc_eligible(int queue) const {
   if (pending_[queue].empty()) return false;
   if ((static_cast<uint32_t>(top_->desc_full_o) >> queue) & 1) return false;
+  if (wait_scenario()) return wait_eligible(queue);
   // A descriptor for a disabled queue completes ABORTED, so descriptors wait
   // for their queue to be enabled. Those of the disabled queue wait for the
   // code tables, because a waiting descriptor keeps its code slot in use.

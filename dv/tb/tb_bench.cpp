@@ -709,6 +709,7 @@ int Bench::run() {
       tokens_step();
       class_change_step();
       bucket_step();
+      wait_step();
       if (options_.share_window > 0 && cycle_ >= next_snapshot_) {
         request_snapshot();
         next_snapshot_ += options_.share_window;
@@ -835,6 +836,7 @@ int Bench::report() {
   report_class_changes();
   report_bucket();
   report_loop();
+  report_admit_wait();
   if (worst) {
     std::printf(
         "qld_sim: latency class: %d jobs into an idle queue, worst %llu cycles at %d iterations, "
@@ -871,7 +873,7 @@ int Bench::report() {
   if (global_errors_ > 0) {
     std::printf("qld_sim: FAIL with %d errors outside job checks\n", global_errors_);
   }
-  int failed = static_cast<int>(jobs_.size()) - passed;
+  int failed = static_cast<int>(jobs_.size()) - passed - withdrawn_;
   std::printf("qld_sim: %d passed, %d failed\n", passed, failed);
   if (failed > 0 || global_errors_ > 0) return 1;
   return missed ? 2 : 0;

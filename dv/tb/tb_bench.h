@@ -264,10 +264,24 @@ struct Options {
     bool with_latency = false;
   };
   std::vector<BucketChange> bucket_changes;
+
+  // admission waits: queues held back to a cycle of traffic, descriptors
+  // kept waiting, a queue aborted or disabled, and bucket refills
+  bool wait_bound = false;
+  std::array<uint64_t, MAX_QUEUES> hold{};
+  std::vector<int> keep_waiting;
+  int wait_abort     = -1;
+  bool wait_disable  = false;
+  int wait_disabled  = -1;
+  int bucket_refills = 0;
 };
 
 bool parse_options(int argc, char** argv, Options& options, std::string& error);
 void print_usage();
+bool admit_flag(const std::string& name, Options& options);
+bool admit_option(const std::string& name, const std::string& value, Options& options, bool& ok);
+bool check_admit_options(const Options& options, std::string& error);
+void print_admit_usage();
 
 // -----------------------------------------------------------------------------
 // Jobs
@@ -557,6 +571,16 @@ class Bench {
   void trace_window(uint64_t start, uint64_t end);
   void report_schedule();
   bool load_paused(const Load& load);
+
+  // admission waits and bucket refills
+  bool wait_scenario() const;
+  bool wait_eligible(int queue) const;
+  void wait_step();
+  void wait_abort_step();
+  void wait_heads();
+  void wait_withdraw();
+  void refill_step();
+  void report_admit_wait();
 
   // reporting
   void fail(Job* job, const std::string& message);
@@ -869,6 +893,49 @@ class Bench {
   bool disabled_enabled_       = false;
   bool configured_             = false;
   std::array<uint64_t, 2> code_last_record_{};
+
+  // admission waits: the head of each queue and the admissions that passed
+  // it over, the queue abort and disabled queue, and the bucket refills
+  struct HeadWait {
+    int job               = -1;
+    bool active           = false;
+    bool record_only      = false;
+    bool failed           = false;
+    uint64_t since        = 0;
+    int bulk_passes       = 0;
+    int latency_passes    = 0;
+    int open_passes       = 0;
+    uint64_t open_pending = 0;
+    int open_by           = -1;
+  };
+  struct WaitWorst {
+    int passes = 0;
+    int heads  = 0;
+  };
+  enum class AbortState { WAIT_ACCEPT, DISABLING, DUE, WRITTEN, CHECKED };
+  enum class RefillState { START, RELEASE, RUN, DONE };
+  std::array<HeadWait, MAX_QUEUES> head_wait_{};
+  std::array<WaitWorst, MAX_QUEUES> wait_worst_{};
+  std::array<size_t, MAX_QUEUES> head_pos_{};
+  std::array<size_t, MAX_QUEUES> admit_scan_{};
+  std::array<size_t, MAX_QUEUES> record_scan_{};
+  uint64_t latency_held_at_    = 0;
+  AbortState wait_abort_state_ = AbortState::WAIT_ACCEPT;
+  uint64_t wait_abort_due_     = 0;
+  uint64_t wait_abort_at_      = 0;
+  uint64_t wait_disabled_at_   = 0;
+  bool wait_status_read_       = false;
+  bool wait_disable_sent_      = false;
+  bool wait_disabled_done_     = false;
+  bool wait_withdrawn_         = false;
+  int withdrawn_               = 0;
+  RefillState refill_state_    = RefillState::START;
+  bool refill_busy_            = false;
+  bool refill_release_         = false;
+  int refill_rounds_           = 0;
+  uint32_t refill_charged_     = 0;
+  int32_t refill_spent_        = 0;
+  std::vector<int32_t> refill_levels_;
 
   // stability
   bool sreq_held_       = false;

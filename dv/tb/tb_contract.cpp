@@ -23,7 +23,7 @@ bool Bench::contract_checks() const {
          options_.aborts > 0 || options_.disabled_queue >= 0 || options_.bad_queue > 0 ||
          options_.llr_rewrites > 0 || options_.code_churn > 0 || options_.periphery ||
          options_.stall_passes >= 0 || options_.load_timeout >= 0 || options_.irq_enable >= 0 ||
-         options_.bad_desc > 0.0;
+         options_.bad_desc > 0.0 || options_.wait_abort >= 0 || options_.wait_disabled >= 0;
 }
 
 // -----------------------------------------------------------------------------

@@ -456,6 +456,7 @@ void print_usage() {
       "                          may be - to leave it, then snapshot the counters. Repeatable.\n"
       "                          The bucket level, the latency-class slots of every span between\n"
       "                          rewrites and the refill after a rate of 0 are checked\n");
+  print_admit_usage();
 }
 
 bool parse_options(int argc, char** argv, Options& options, std::string& error) {
@@ -503,6 +504,7 @@ bool parse_options(int argc, char** argv, Options& options, std::string& error) 
       continue;
     }
     if (schedule_flag(name, options)) continue;
+    if (admit_flag(name, options)) continue;
     if (name == "--closed-loop") {
       long long turnaround = 0;
       if (i + 1 < argc && to_long(argv[i + 1], turnaround)) {
@@ -640,6 +642,7 @@ bool parse_options(int argc, char** argv, Options& options, std::string& error) 
     } else if (name == "--name") {
       options.name = value;
     } else if (schedule_option(name, value, options, ok)) {
+    } else if (admit_option(name, value, options, ok)) {
     } else if (!parse_contract_option(name, value, options, ok)) {
       error = "unknown option " + name;
       return false;
@@ -706,6 +709,7 @@ bool parse_options(int argc, char** argv, Options& options, std::string& error) 
     }
   }
   if (!check_contract_options(options, error)) return false;
+  if (!check_admit_options(options, error)) return false;
   if ((options.pause_beat > 0 || options.latency_phase_step > 0 || options.latency_boundary) &&
       options.latency_queues.empty()) {
     error = "--latency-pause, --latency-phase and --latency-boundary need --latency-queues";
