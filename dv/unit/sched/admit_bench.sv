@@ -37,7 +37,7 @@ module admit_bench
 
   // Pass-overs at which a bulk queue is overdue, and the most that a bulk or
   // a latency-class head can be passed over before its admission
-  localparam int OVERDUE = 255;
+  localparam int OVERDUE = 64;
   localparam int BULK_BOUND = OVERDUE + NUM_QUEUES - 2;
   localparam int LATENCY_BOUND = NUM_QUEUES - 1;
 
@@ -180,6 +180,7 @@ module admit_bench
   int         head_age       [NUM_QUEUES];
   int         admitted_wait;
   int         admitted_queue;
+  int         admitted_tier;
   int         seen_queue;
   int         seen_ctx;
   int         pend_queue;
@@ -300,8 +301,8 @@ module admit_bench
     best = round_robin_first(cand, latency_last);
     if (best >= 0 || !shared_free) return best;
 
-    // Bulk: first non-empty tier. Overdue, record-only and displaced heads go
-    // in turn after the last bulk admission, the others by key.
+    // Bulk: first non-empty tier. Overdue and record-only heads go in turn
+    // after the last bulk admission, the others by key.
     best_tier = 6;
     for (int q = 0; q < NUM_QUEUES; q++) begin
       if (head_ok(q) && !latency[q] && tier[q] < best_tier) best_tier = tier[q];
@@ -309,7 +310,7 @@ module admit_bench
     for (int q = 0; q < NUM_QUEUES; q++) begin
       cand[q] = head_ok(q) && !latency[q] && tier[q] == best_tier;
     end
-    if (best_tier == 3 || best_tier == 5) begin
+    if (best_tier >= 3) begin
       for (int q = 0; q < NUM_QUEUES; q++) begin
         if (cand[q] && (best < 0 || key[q] > key[best])) best = q;
       end
@@ -554,7 +555,8 @@ module admit_bench
     expect_q = expect_queue;
     check(want < 0 || want == expect_q, $sformatf(
           "%s: reference expects queue %0d, the test %0d", what, expect_q, want));
-    if (expect_q >= 0) seen_tier[latency[expect_q]?0 : tier[expect_q]]++;
+    admitted_tier = expect_q < 0 || latency[expect_q] ? 0 : tier[expect_q];
+    if (expect_q >= 0) seen_tier[admitted_tier]++;
     for (int i = 0; i < WAIT_LIMIT && seen_queue < 0; i++) wait_cycles(1);
     admitted_queue = seen_queue;
     check(seen_queue == expect_q, $sformatf(
@@ -673,9 +675,9 @@ module admit_bench
       check(ref_displaced[0] && ref_displaced[1] && !ref_displaced[2],
             "queues 0 and 1 alone not displaced in the reference");
       job_end(0);
-      free_and_check(0, 0, "displaced queue 0 first after queue 3, queue 2 not owed credit");
+      free_and_check(0, 1, "displaced queue 1 by key ahead of queue 2, not owed credit");
       job_end(0);
-      free_and_check(0, 1, "displaced queue 1 ahead of the key tier");
+      free_and_check(0, 0, "displaced queue 0 ahead of the key tier");
       job_end(0);
       free_and_check(0, 2, "queue 2 by key once nobody is displaced");
       directed_records();
@@ -713,12 +715,13 @@ module admit_bench
     free_and_check(1, 1, "entitled ahead of displaced");
     check(ref_displaced[2], "queue 2 not displaced in the reference");
 
-    // A displaced queue goes ahead of the key tier, displaced queues go in
-    // turn after the last bulk admission, and a queue not owed credit is never
-    // displaced. Eight queues of weight 1 (none eligible, 12 < 32), queues 0
-    // to 2 owed. Queues 0 and 1 end jobs, and queue 7 takes the first free
-    // context by key. That displaces queues 0 and 1, and not queues 3 to 6,
-    // which wait with larger keys.
+    // A displaced queue goes ahead of the key tier, displaced queues go by
+    // key, and a queue not owed credit is never displaced. Eight queues of
+    // weight 1 (none eligible, 12 < 32), queues 0 to 2 owed. Queues 0 and 1
+    // end jobs, and queue 7 takes the first free context by key. That
+    // displaces queues 0 and 1, and not queues 3 to 6, which wait with larger
+    // keys. Queue 1 then goes ahead of queue 0, which is first in turn after
+    // queue 7.
     setup('{0, 1, 2, -1}, '{1, 1, 1, 1, 1, 1, 1, 1}, '{0, 1, 2, 3, 4, 5, 6, 7},
           '{1, 1, 1, 1, 1, 1, 1, 1});
     set_owed('{1, 1, 1, 0, 0, 0, 0, 0});
@@ -729,11 +732,11 @@ module admit_bench
     for (int q = 3; q < 7; q++) if (ref_displaced[q]) none_marked = 1'b0;
     check(ref_displaced[0] && ref_displaced[1] && none_marked,
           "queues 0 and 1 alone not displaced in the reference");
-    free_and_check(0, 0, "displaced queue 0 first after queue 7, queues 3 to 6 not owed credit");
+    free_and_check(0, 1, "displaced queue 1 by key, queues 3 to 6 not owed credit");
     job_end(2);
-    free_and_check(2, 1, "displaced queue 1 ahead of the key tier");
+    free_and_check(2, 0, "displaced queue 0 ahead of the key tier");
     job_end(1);
-    free_and_check(1, 2, "queue 2, displaced at the admission of queue 1");
+    free_and_check(1, 2, "queue 2, displaced at the admission of queue 0");
     job_end(0);
     free_and_check(0, 6, "key tier once nobody is displaced");
 
@@ -824,8 +827,9 @@ module admit_bench
     check(ref_displaced[0] && ref_displaced[1], "queues 0 and 1 not displaced in the reference");
 
     // Queue 1 is displaced and its head is bad. It keeps the flag for the
-    // good descriptor behind it, which goes after displaced queue 0, the
-    // first in turn after queue 1.
+    // good descriptor behind it, which goes ahead of displaced queue 0 by
+    // key. On four contexts that admission displaces queue 2, whose job has
+    // ended, and queue 2 then goes ahead of queue 0 by key.
     reason[1][0] = REASON_DESC;
     reason[1][1] = REASON_NONE;
     heads[1]     = 2;
@@ -833,8 +837,11 @@ module admit_bench
     check(ref_displaced[0] && ref_displaced[1],
           "queues 0 and 1 not displaced in the reference after the record");
     job_end(third);
-    free_and_check(third, 0, "displaced queue 0 in turn after queue 1");
-    free_and_check(first, 1, "queue 1 still displaced after its record-only admission");
+    free_and_check(third, 1, "queue 1 still displaced after its record-only admission");
+    check(ref_displaced[0] && (NUM_CTX == 2 || ref_displaced[2]),
+          "queues 0 and 2 not displaced in the reference after the load of queue 1");
+    if (NUM_CTX != 2) free_and_check(first, 2, "displaced queue 2 ahead of queue 0 by key");
+    free_and_check(second, 0, "displaced queue 0 last");
 
     // A queue abort a few cycles after the free. An abort at or before the
     // pick or at the admission makes the admission of queue 7 record-only,
@@ -918,6 +925,19 @@ module admit_bench
     check(1'b0, $sformatf("%s: queue %0d not admitted in %0d frees", what, target, frees));
   endtask
 
+  // Admitted from the overdue tier within the bound, the only overdue queue
+  task automatic check_overdue_admission(int q, int others, string what);
+    check(admitted_queue == q && admitted_tier == 1, $sformatf(
+          "%s: not admitted from the overdue tier", what));
+    check(others == OVERDUE && admitted_wait <= BULK_BOUND, $sformatf(
+          "%s: admitted after %0d other admissions and %0d pass-overs, expected %0d",
+          what,
+          others,
+          admitted_wait,
+          OVERDUE
+          ));
+  endtask
+
   task automatic directed_bounds();
     int others;
     int most;
@@ -927,8 +947,8 @@ module admit_bench
 
     // Queue 0 of weight 1 has the smallest key beside four queues of weight
     // 8, and every waiting queue is owed credit, so each bulk admission
-    // displaces the others. The displaced tier goes in turn, so queue 0 is
-    // admitted within NUM_QUEUES - 1 admissions of other queues.
+    // displaces the others. The displaced tier goes by key, so queue 0 loses
+    // every pick there and is admitted as soon as it is overdue.
     if (NUM_CTX == 2) begin
       setup('{1, 5, -1, -1}, '{1, 8, 8, 8, 8, 1, 1, 1}, '{0, 50, 60, 70, 80, 0, 0, 0},
             '{2, 2, 2, 2, 2, 0, 0, 0});
@@ -938,9 +958,8 @@ module admit_bench
     end
     latency[5] = 1'b1;
     set_owed('{1, 1, 1, 1, 1, 1, 1, 1});
-    free_until(0, 4 * NUM_QUEUES, 2, "light queue among displaced heavy queues", others);
-    check(others <= NUM_QUEUES - 1, $sformatf(
-          "light displaced queue admitted after %0d other admissions", others));
+    free_until(0, OVERDUE + 2 * NUM_QUEUES, 2, "light queue among displaced heavy queues", others);
+    check_overdue_admission(0, others, "light displaced queue");
 
     // The same with every waiting queue at the credit limit
     if (NUM_CTX == 2) begin
@@ -952,9 +971,8 @@ module admit_bench
     end
     for (int q = 0; q < NUM_QUEUES; q++) limit[q] = 1'b1;
     refill(0, 2);
-    free_until(0, 4 * NUM_QUEUES, 2, "every waiting queue at the credit limit", others);
-    check(others <= NUM_QUEUES - 1, $sformatf(
-          "queue 0 at the credit limit admitted after %0d other admissions", others));
+    free_until(0, OVERDUE + 2 * NUM_QUEUES, 2, "every waiting queue at the credit limit", others);
+    check_overdue_admission(0, others, "queue 0 at the credit limit");
 
     // A disabled, aborted light queue: its marked heads complete as records
     // ahead of the weight-4 heads, and so does a bad head of a disabled queue

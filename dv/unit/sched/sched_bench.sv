@@ -72,14 +72,16 @@ module sched_bench
   localparam int F4 = 4;
   localparam int NO_TIER = 6;
 
-  // Tiers of a bulk head, first served first, and the bulk pass-overs after
-  // which a queue is overdue
+  // Tiers of a bulk head, first served first, the bulk pass-overs after
+  // which a queue is overdue, and the most a bulk head can see before its
+  // admission
   localparam int TIER_OVERDUE = 1;
   localparam int TIER_RECORD = 2;
   localparam int TIER_ENTITLED = 3;
   localparam int TIER_DISPLACED = 4;
   localparam int TIER_KEY = 5;
-  localparam int OVERDUE = 255;
+  localparam int OVERDUE = 64;
+  localparam int BULK_BOUND = OVERDUE + NUM_QUEUES - 2;
 
   // The credit table of qld_share refreshes one queue a cycle from its reset
   // values, and rounds repeat while no queue holds a context, so descriptors
@@ -466,6 +468,7 @@ module sched_bench
   bit         hist_reserve         [   HISTORY];
   bit         bulk_reserved_pop;
   int         seen_bulk_reserved;
+  int         most_bulk_wait;
   int         seen_reserve_set;
   bit         hist_ready_ctx       [   HISTORY] [   NUM_CTX];
   ctx_state_e hist_state           [   HISTORY] [   NUM_CTX];
@@ -931,6 +934,7 @@ module sched_bench
     seen_cancel        = 0;
     seen_round         = 0;
     seen_bulk_reserved = 0;
+    most_bulk_wait     = 0;
     seen_reserve_set   = 0;
     for (int i = 0; i < HISTORY; i++) hist_reserve[i] = 1'b1;
     sched_cfg.reserve    = 1'b1;
@@ -1163,6 +1167,13 @@ module sched_bench
       end
     end
 
+    // Bulk pass-overs seen by the head before this admission
+    if (!jobs[job].latency) begin
+      check(pass_count[popped] <= BULK_BOUND, $sformatf(
+            "queue %0d admitted after %0d bulk pass-overs", popped, pass_count[popped]));
+      if (pass_count[popped] > most_bulk_wait) most_bulk_wait = pass_count[popped];
+    end
+
     // A bulk head of a better tier goes first. Tiers are judged over the
     // ages the pick may see, so only a queue surely in a better tier than the
     // one admitted is an error.
@@ -1187,9 +1198,9 @@ module sched_bench
       end
     end
 
-    // Latency heads, and the overdue, record-only and displaced tiers, go in
-    // round-robin order after the last admission of their path. No candidate
-    // of the same class and tier lies between that admission and this one.
+    // Latency heads, and the overdue and record-only tiers, go in round-robin
+    // order after the last admission of their path. No candidate of the same
+    // class and tier lies between that admission and this one.
     for (int q = 0; q < NUM_QUEUES; q++) begin
       if (q == popped) continue;
       if (jobs[job].latency) begin
@@ -1201,8 +1212,8 @@ module sched_bench
                 q
                 ));
         end
-      end else if (popped_best == popped_worst && popped_best != TIER_ENTITLED
-                   && popped_best != TIER_KEY && hist_bulk_ready[old2][q]) begin
+      end else if (popped_best == popped_worst && popped_best <= TIER_RECORD
+                   && hist_bulk_ready[old2][q]) begin
         tier_range(q, best, worst);
         if (best == worst && best == popped_best) begin
           check(turn(q, bulk_last) > turn(popped, bulk_last), $sformatf(
@@ -1218,16 +1229,16 @@ module sched_bench
     if (jobs[job].latency) latency_last = popped;
     else bulk_last = popped;
 
-    // Largest admission key first within the entitled and key tiers. The
-    // quotient of a queue is refreshed once every NUM_QUEUES cycles, so only
-    // a candidate that is ahead for every deficit age in that span is surely
-    // ahead.
+    // Largest admission key first within the entitled, displaced and key
+    // tiers. The quotient of a queue is refreshed once every NUM_QUEUES
+    // cycles, so only a candidate that is ahead for every deficit age in that
+    // span is surely ahead.
     key = admission_key_range(popped, 1'b1);
     for (int q = 0; q < NUM_QUEUES; q++) begin
       if (jobs[job].latency) continue;
       tier_range(q, best, worst);
       if (popped_best != popped_worst || best != worst || best != popped_best) continue;
-      if (best != TIER_ENTITLED && best != TIER_KEY) continue;
+      if (best < TIER_ENTITLED) continue;
       if (q != popped && hist_bulk_ready[old2][q]) begin
         check(admission_key_range(q, 1'b0) <= key, $sformatf(
               "queue %0d (admission key at most %0d) admitted ahead of queue %0d (key at least %0d)",
@@ -2446,6 +2457,8 @@ module sched_bench
           NUM_CTX, NUM_QUEUES, seen_tier[TIER_OVERDUE], seen_tier[TIER_RECORD],
           seen_tier[TIER_ENTITLED], seen_tier[TIER_DISPLACED], seen_tier[0], seen_tier[TIER_KEY],
           seen_bulk_hold, seen_free);
+      $display("sched[%0d ctx %0d queues]: longest bulk wait %0d pass-overs (bound %0d)", NUM_CTX,
+               NUM_QUEUES, most_bulk_wait, BULK_BOUND);
     end
   endtask
 
