@@ -38,7 +38,10 @@ the packed types of qld_pkg, and their bit layouts are given in sections 3 to 5.
    Port                Dir    Width or type             Function
    ==================  =====  ========================  =========================================
    clk_i               in     1                         Clock
-   rst_ni              in     1                         Asynchronous reset, active low
+   rst_ni              in     1                         Asynchronous reset, active low. rst_ni
+                                                        may fall at any time and must rise
+                                                        synchronously to clk_i, with the input
+                                                        timing of a data input
    psel_i              in     1                         APB4 select
    penable_i           in     1                         APB4 enable
    pwrite_i            in     1                         APB4 write
@@ -280,9 +283,10 @@ With a smaller value a load can end while one of its beats is still inside
 the block, and that beat is then dropped.
 
 A reset ends every open load without a status record. The generation count
-restarts with it, so the sense source must discard the requests it holds when
-the block is reset. A beat sent after the reset with a tag from before it can
-otherwise land in a new load of the same context.
+restarts with it, and the first load of each context after a reset has
+generation 1. The sense source must therefore discard the requests it holds
+when the block is reset. A beat sent after the reset with a tag from before it
+can otherwise land in a new load of the same context.
 
 5. Output
 =========
@@ -543,10 +547,11 @@ already makes its code slot in use.
 A code table is a list of issue slots that firmware compiles from the code and
 writes while the code slot is disabled and not in use. Each slot takes five
 words in the CODE_TABLE window of its code slot. Words 0 to 3 are the lane
-entries of lanes 0 to 3 (lane_entry_t), and word 4 is the slot header. Writes of
-words 0 to 3 go to one staging register shared by every slot address, and a
-write of word 4 stores the staged lanes and the header together as slot s of
-code slot k. Reads return the stored slot. The fields are given in Table 13.
+entries of lanes 0 to 3 (lane_entry_t), and word 4 is the slot header. Writes
+of words 0 to 3 go to one staging register shared by every slot address of both
+code slots, and a write of word 4 stores the staged lanes and the header
+together as slot s of code slot k. Reads return the stored slot. The fields are
+given in Table 13.
 
 .. table:: Table 13. Code-table slot words
 
@@ -616,12 +621,13 @@ with an equal or larger hold may follow at once. The default code has H = 0.
 
 The counters are 32 bits wide and wrap. They count from reset, and every read
 returns the value captured by the latest snapshot, so counters read one after
-another belong to the same cycle. A context is occupied from the cycle in which
-the first slot of its first pass issues to the decision of its final pass. A
-chased pass 0 therefore counts as occupied while its load completes, and a
-context that is loading with no pass started, or done and waiting for output,
-is not occupied. PERF_HELD counts held passes as section 8.2 defines them. The
-control bits are given in Table 14.
+another belong to the same cycle. They read 0 until the first snapshot, and so
+does QUEUE_DEFICIT. A context is occupied from the cycle in which the first
+slot of its first pass issues to the decision of its final pass. A chased pass
+0 therefore counts as occupied while its load completes, and a context that is
+loading with no pass started, or done and waiting for output, is not occupied.
+PERF_HELD counts held passes as section 8.2 defines them. The control bits are
+given in Table 14.
 
 .. table:: Table 14. PERF_CTRL register
 
@@ -634,20 +640,23 @@ control bits are given in Table 14.
                     after the snapshot of the same write is taken. The credit
                     counters (PERF_GRANTED, PERF_FORFEIT, PERF_FORGIVEN,
                     PERF_CHARGED) and the deficits are kept, so credit stays
-                    conserved
+                    conserved. A snapshot whose decode cycle is N cycles after
+                    that of the clear reads N - 1 in PERF_CYCLES
    =====  ========  ==============================================================
 
 7.4 Errors, Interrupt and Abort
 -------------------------------
 
 ERR_STATUS records the error events of Table 15. An event sets its bit in the
-cycle after it occurs, and writing 1 to a bit clears it. An event in the decode
-cycle of the clearing write, or later, leaves its bit set. irq_o is a register
-that is high exactly while ERR_STATUS AND IRQ_ENABLE is not zero, so it rises
-in the cycle in which the enabled bit first reads as set. A sense beat is
-checked a few cycles after its transfer, behind any earlier beat that waits for
-the channel RAM. With no such beat waiting, a dropped beat has set STRAY and
-been counted in STRAY_COUNT by the 16th cycle after its transfer.
+cycle after it occurs, and writing 1 to a bit clears it. A load that ends by
+its timer in cycle T counts as an event of cycle T + 1. Load ends of several
+contexts in one cycle count one a cycle, lowest context first. An event in the
+decode cycle of the clearing write, or later, leaves its bit set. irq_o is a
+register that is high exactly while ERR_STATUS AND IRQ_ENABLE is not zero, so
+it rises in the cycle in which the enabled bit first reads as set. A sense beat
+is checked a few cycles after its transfer, behind any earlier beat that waits
+for the channel RAM. With no such beat waiting, a dropped beat has set STRAY
+and been counted in STRAY_COUNT by the 16th cycle after its transfer.
 
 .. table:: Table 15. ERR_STATUS register
 
@@ -728,13 +737,16 @@ as in section 7.1 (decode cycle) and section 7.4 (abort cycle).
    LLR_TABLE write and an admission that uses that       Order is free. The job receives either the whole old table or the
    table                                                 whole new one
    QUEUE_CFG weight or QUANTUM write and a round of      Order is free. The credit reaches the deficits within
-   credit                                                NUM_QUEUES + 2 cycles of the write
+   credit                                                NUM_QUEUES + 2 cycles of the write. Rounds due in those
+                                                         cycles may grant the old weight x QUANTUM, and the
+                                                         excess is forfeited at the credit limit
    STALL_PASSES or LOAD_TIMEOUT write and a decision or  Order is free for a decision or timeout in the cycle in which
    timeout of a job in progress                          pready_o is high. Later ones use the new value
    PERF_CTRL snapshot or clear and an issued or charged  Order is free. Every snapshot belongs to one cycle and satisfies
    slot                                                  the credit identity. Clear never changes a charged count
-   BUCKET_DEPTH write and a latency-class slot debit     Order is free. The bucket is filled to the new depth and later
-                                                         debits apply to the new level
+   BUCKET_DEPTH write and a latency-class slot debit     A slot issued in the decode cycle is not debited, because the fill
+                                                         replaces its debit. Slots issued from the cycle in which pready_o
+                                                         is high are debited from the new level
    ERR_STATUS clear and an event of the same bit         The bit stays set when the event falls in the decode cycle or later
    IRQ_ENABLE write and an event                         irq_o follows ERR_STATUS AND IRQ_ENABLE from the cycle after the
                                                          later of the two
@@ -753,8 +765,8 @@ as in section 7.1 (decode cycle) and section 7.4 (abort cycle).
 8.1 Admission
 -------------
 
-A free context admits the head descriptor of an enabled queue. Latency-class
-queues come first. While SCHED_CTRL bit 0 (reserve) is set, the highest
+A free context admits the head descriptor of a queue. Latency-class queues
+come first. While SCHED_CTRL bit 0 (reserve) is set, the highest
 context is reserved for latency-class jobs and no bulk job is admitted to it.
 The bit is set at reset. Firmware that runs no latency class clears it, and
 bulk jobs may then be admitted to every context. When the bit is set again, a
@@ -767,13 +779,25 @@ is free or holds a latency-class job, and no bulk admission to the highest
 context is under way. It therefore shows when the reserve is in effect again,
 and once it reads 1 it stays 1 until the reserve bit is cleared.
 
-While the reserve is set, a latency-class job takes the reserved context when
-it is free. Latency-class jobs may also take any other context, but only while
-no bulk queue has a descriptor waiting, so latency work can never hold every
-context while bulk work waits. With the reserve cleared every context is
-shared in this way.
+A head is waiting when it can be admitted, that is when it completes as a
+record only (below), or when its queue and the code slot it names are
+enabled. Latency-class heads are admitted in round-robin order after the
+queue of the last latency-class admission, whatever their weights and
+deficits. In round-robin order after queue p, queue i goes ahead of queue j
+when (i - p - 1) mod NUM_QUEUES is less than (j - p - 1) mod NUM_QUEUES.
+After reset the order starts at queue 0.
 
-A bulk head is admitted to a free shared context from the first of three
+While the reserve is set, a latency-class head takes the reserved context when
+it is free, and any other free context only while no bulk head is waiting.
+While the reserve is clear, a latency-class head takes a free context while no
+bulk head is waiting, or while no context holds a latency-class job. A context
+holds a latency-class job from the admission of the job until the context is
+free again, so a job whose status record has not yet been sent counts, and so
+does a latency-class record-only admission. While bulk heads wait, latency
+work therefore takes no context but the reserved one, or with the reserve
+clear no second context, and bulk admissions go on at the others.
+
+A bulk head is admitted to a free shared context from the first of five
 tiers that holds a waiting head. In the rules below B is the number of bulk
 contexts (NUM_CTX - 1 while the reserve bit is set, NUM_CTX while it is
 clear), Wb is the summed weight of the backlogged bulk queues (section 8.2),
@@ -781,29 +805,40 @@ and a queue holds a context while a job of the queue is loading, ready or
 decoding there. A queue whose job has ended, or whose packet is still being
 sent, therefore holds none.
 
-1. Entitled. A backlogged bulk queue is eligible when B x W >= Wb, where W
+1. Overdue. A bulk queue whose pass-over count (below) has reached 64.
+2. Record only. Heads that complete as ABORTED without a load, which are the
+   heads with a reason: every head of an aborted queue and every bad
+   descriptor, whether its queue is enabled or not.
+3. Entitled. A backlogged bulk queue is eligible when B x W >= Wb, where W
    is its weight, so its weight share of the bulk contexts is at least one
    whole context. The eligible queues are ranked by weight, heaviest
    first and the lower queue index first among equal weights, and the first
    B - 1 of them are entitled. No queue is entitled when B is 1. The tier
    holds the entitled queues that have a head waiting and hold no context.
-2. Displaced. At every bulk admission that loads a job, every other bulk
+4. Displaced. At every bulk admission that loads a job, every other bulk
    queue that has a head waiting, holds no context and has a positive
    deficit becomes displaced. It stays displaced until it is admitted with a
    job that loads or is no longer backlogged. A queue that has a head
    waiting, holds no context and whose deficit has reached the upper credit
    limit of section 8.2 counts as displaced as well. The tier holds the
    displaced queues that have a head waiting.
-3. Key. Every other bulk queue with a head waiting.
+5. Key. Every other bulk queue with a head waiting.
 
-Within a tier, a queue that holds no context goes ahead of every queue that
-holds one. Heads are then admitted in order of the admission key of Table 17,
-largest first, and equal keys go in round-robin order after the last
-admission. The key is the deficit of the queue less 1,024 slots for the job
-to be admitted and for every context the queue holds, per unit of weight.
-Record-only admissions (heads that complete as ABORTED without a load) are
-chosen in the same way, but they displace no other queue and leave the flags
-of their own queue as they were.
+The overdue and record-only tiers go in round-robin order after the queue of
+the last bulk admission, record-only admissions included. In the entitled,
+displaced and key tiers a queue that holds no context goes ahead of every
+queue that holds one. Heads are then admitted in order of the admission key of
+Table 17, largest first, and equal keys go in round-robin order after the
+last admission of either class. The key is the deficit of the queue less 1,024
+slots for the job to be admitted and for every context the queue holds, per
+unit of weight. Record-only admissions displace no other queue and leave the
+displaced flags as they were.
+
+Each queue has a 7-bit pass-over count, which stops at 64. It rises by one
+at every bulk admission of another queue, record-only admissions included, in
+a cycle in which the queue is bulk class and has a head waiting. It returns to
+0 when the queue is admitted, and in every cycle in which the queue is latency
+class or has no head waiting.
 
 .. table:: Table 17. Admission key of a queue
 
@@ -821,38 +856,61 @@ of their own queue as they were.
 As a result, an entitled queue whose job has ended takes the next free
 context, normally the one its job freed, and at least one bulk context
 always rotates among the other queues. A queue that is owed credit and sees
-a context go to another queue goes first at a later free context, so each
-absence lasts about one turnover of the rotating contexts. A waiting queue
-gains credit until its deficit reaches the upper credit limit and is then
-admitted as displaced, so no queue waits without bound.
+a context go to another queue joins the displaced tier, ahead of the key
+tier, so an absence normally lasts about one turnover of the rotating
+contexts, and the overdue tier bounds it in every case.
+
+No head waits without bound. A bulk head is admitted before its queue has
+been passed over 64 + NUM_QUEUES - 1 times (79 with 16 queues), and so before
+that many bulk admissions of other queues while it waits. Its queue goes
+ahead of every other tier once the count reaches 64, and at most
+NUM_QUEUES - 2 other overdue queues come before it in round-robin order,
+because the queue of the last bulk admission is never overdue. A head that
+loses every pick of the displaced and key tiers is therefore admitted through
+the overdue tier. A latency-class head is admitted after at most
+NUM_QUEUES - 1 latency-class admissions of other queues picked while it
+waits, which is exactly that many when every other queue has a latency-class
+head waiting and the queue was admitted last. While the reserve
+is set these admissions need only the reserved context, and while it is clear
+the head goes at the first free context once no context holds a latency-class
+job. Bulk admissions go on while latency heads wait, because latency work then
+gains no context but the reserved one, or with the reserve clear no second
+context, and every context it holds ends its job and frees.
 
 The pick works on registers, so it sees its inputs a few cycles late. Heads,
-contexts, the displaced flags and the credit-limit condition are one cycle
-old, and the positive-deficit condition that marks a queue displaced is read
+contexts, the displaced flags, the pass-over counts and the credit-limit
+condition are one cycle old, and the positive-deficit condition that marks a queue displaced is read
 from the deficit register of the same cycle. Eligibility and entitlement are formed in three registered stages from
 the backlog that qld_share registers, so a change of backlog reaches the
 tiers five cycles later and a change of weight or of the reserve bit four
 cycles later. The D term of each queue is refreshed once every NUM_QUEUES cycles, so
 an admission can see a deficit up to NUM_QUEUES + 5 cycles old. N is two or
 three cycles old, and the admission after another waits until the first one
-shows in N.
+shows in N. The round-robin orders are registered after the admission that
+moves them, and the pass-over counts change at the end of its cycle. Two
+cycles without a pick follow every admission, so the next pick sees both, and
+no lag adds to the bounds above. An admission picked in the cycle in which a
+head appears, or earlier, is not counted against the latency-class bound,
+because the pick has not yet seen that head.
 
 8.2 Fair Share
 --------------
 
 Every issued slot is charged to the queue of its job, latency class included,
-and lowers that queue's deficit by one. A queue is backlogged while it has a
-descriptor waiting or a job admitted and not yet decided. Credit follows the
-slots issued. A count of issued slots rises by one for every slot of any queue,
-and W is the summed weight of the backlogged queues. A round is due when W is
-above 0 and the count has reached QUANTUM x W. In a round every backlogged queue
-gains weight x QUANTUM slots, whether it holds a context or waits, and the count
-is lowered by QUANTUM x W, so the rest carries over. Over time every backlogged
-queue therefore gains weight / W of every issued slot. W is summed every cycle
-and QUANTUM x W is registered after it, so a round follows a change of the
-backlog two cycles late, and two rounds are at least two cycles apart. The
-credit weight x QUANTUM of each queue is refreshed for one queue a cycle, so a
-write of QUANTUM or of a weight reaches the rounds within NUM_QUEUES + 2 cycles.
+and lowers that queue's deficit by one. A queue is backlogged while it is
+enabled and has a descriptor waiting, or has a job admitted and not yet
+decided. Credit follows the slots issued. A count of issued slots rises by one
+for every slot of any queue, and W is the summed weight of the backlogged
+queues. A round is due when W is above 0 and the count has reached QUANTUM x W.
+In a round every backlogged queue gains weight x QUANTUM slots, whether it
+holds a context or waits, and the count is lowered by QUANTUM x W, so the rest
+carries over. Over time every backlogged queue therefore gains weight / W of
+every issued slot. W is summed every cycle and QUANTUM x W is registered after
+it, so a round follows a change of the backlog two cycles late, and two rounds
+are at least two cycles apart. The credit weight x QUANTUM of each queue is
+refreshed for one queue a cycle, so a write of QUANTUM or of a weight reaches
+the rounds within NUM_QUEUES + 2 cycles. Rounds due in those cycles may grant
+the old weight x QUANTUM, and the excess is forfeited at the credit limit.
 
 Every deficit is held between minus the debt limit and plus the credit limit
 of SHARE_LIMIT. After the gain and charge of a cycle, a deficit above the credit
@@ -938,11 +996,15 @@ priority may take the level down to -(iter_cap + 1) x S, which is the job's
 capped passes in slots, and the debit of any other latency job stops at zero.
 A debit that would pass its limit leaves the level at that limit, or unchanged
 when the level is already below it. BUCKET_LEVEL reads the level in whole
-slots, rounded down, as a signed value. A write to BUCKET_DEPTH fills the
-bucket to the new depth. A write to BUCKET_RATE refills at the new rate from
-the second cycle after the write, because the rate is registered beside the
-bucket. No context gains priority from the bucket until the level is back at
-S, so the bucket rate still limits latency work over time.
+slots, rounded down, as a signed value. Every write to BUCKET_DEPTH that
+completes without PSLVERR fills the bucket to the written depth, also when the
+depth is unchanged. The level equals the new depth in the cycle after pready_o
+is high for the write, which is the earliest decode cycle of the next access,
+so a BUCKET_LEVEL read straight after the write returns the new depth. A write
+to BUCKET_RATE refills at the new rate from the second cycle after the write,
+because the rate is registered beside the bucket. No context gains priority
+from the bucket until the level is back at S, so the bucket rate still limits
+latency work over time.
 
 8.3 Chasing
 -----------
@@ -1113,13 +1175,14 @@ second abort of the same queue does not change a job that is already ending.
 9.3 Reset
 ---------
 
-While rst_ni is low every job, count, queue and context is lost without a
-status record, desc_ready_o, s_axis_tready_o and pready_o are low and no
-valid output is high. An APB transfer under way when rst_ni falls gets no
-response and must be started again. A queue abort, load end or pass decision
-still pending is lost with the job it names, so no job of an abort in progress
-gets a record. Registers return to the reset values of section 7, so
-ERR_STATUS, STRAY_COUNT, ABORT_STATUS and irq_o are 0, every queue is empty and
-every sequence number restarts at 0. Code tables keep no guaranteed contents,
-so firmware rewrites them after a reset. The first cycle after rst_ni rises may
-carry an APB access, a descriptor or a sense beat.
+rst_ni may fall at any time and must rise synchronously to clk_i, with the
+input timing of a data input. While rst_ni is low every job, count, queue and
+context is lost without a status record, desc_ready_o, s_axis_tready_o and
+pready_o are low and no valid output is high. An APB transfer under way when
+rst_ni falls gets no response and must be started again. A queue abort, load
+end or pass decision still pending is lost with the job it names, so no job of
+an abort in progress gets a record. Registers return to the reset values of
+section 7, so ERR_STATUS, STRAY_COUNT, ABORT_STATUS and irq_o are 0, every
+queue is empty and every sequence number restarts at 0. Code tables keep no
+guaranteed contents, so firmware rewrites them after a reset. The first cycle
+after rst_ni rises may carry an APB access, a descriptor or a sense beat.

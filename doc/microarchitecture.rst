@@ -465,7 +465,8 @@ A context ranks by its latency class while the bucket holds at least the slot
 count of its code or its job keeps priority, then by the key of its queue, then
 in round-robin order after the last pass start. Queues rank first by whether
 they hold no context, then by admission key, then in round-robin order after
-the last admission. The stage pick uses the context order.
+the last admission, and qld_admit uses this order for the entitled, displaced
+and key tiers. The stage pick uses the context order.
 
 A latency-class context with priority keeps the pipeline while its pass result
 is pending. No other pass starts in that time, and the context starts its next
@@ -536,13 +537,15 @@ table of qld_sched.
    =====  ==================================================================
    Cycle  Action
    =====  ==================================================================
-   0      Heads that may be admitted, the class to serve and the lowest free
-          context open to each class are registered
+   0      Heads that may be admitted, the class to serve, the bulk tier and
+          the lowest free context open to each class are registered
    1      The winner of the order matrix is picked (admit_go) and the queue,
           context and class are registered
    2      The head is popped and the context table takes the admission. The
-          sense request is registered for the next cycle
-   3, 4   No pick, until the admission shows in the keys and the free flags
+          pass-over counts and the round-robin pointer of the class change.
+          The sense request is registered for the next cycle
+   3, 4   No pick, until the admission shows in the keys, the free flags and
+          the round-robin order
    =====  ==================================================================
 
 The bulk heads of cycle 0 are masked to the first non-empty tier. Entitlement
@@ -556,10 +559,35 @@ and a positive deficit (owed_i from qld_share), and cleared by the queue's own
 admission or by the end of its backlog. A waiting queue with at_limit_i set
 joins the displaced tier without the flag.
 
+The tier is registered with the masked heads and chooses the order matrix of
+cycle 1. The latency class and the overdue and record-only tiers use a
+round-robin matrix, and the entitled, displaced and key tiers use
+queue_ahead_i of qld_share. Two pointers hold the queue of the last
+latency-class admission and of the last bulk admission, record-only
+admissions included, and both reset to NUM_QUEUES - 1. Each round-robin
+matrix (NUM_QUEUES x NUM_QUEUES) is registered from its pointer, with one
+comparison of the queue indices against the pointer per entry, so the pick
+stays an AND over the candidates of one registered matrix, chosen by a
+registered select.
+
+The pass-over count of each queue is a 7-bit register that stops at OVERDUE
+(64). It is cleared in every cycle in which the queue has no bulk head that
+can be admitted and in the cycle of its own admission, and otherwise rises in
+the cycle of every bulk admission. A queue at OVERDUE forms the first tier. A
+count that reaches OVERDUE in an admission cycle is read by the tiers in the
+next cycle, which is still before the next pick, so the pipeline adds nothing
+to the bounds of section 8.1 of the interface specification. The latency room
+is formed in cycle 0 from the reserve bit, the free contexts, the bulk heads
+that can be admitted, and whether a context that is not FREE holds a
+latency-class job or a latency-class admission is in flight.
+
 A pick also waits while the sense request of the previous admission is held
 by sreq_ready_i. A head with a reason, or one whose queue is aborted in the
 cycle of its pick or of its admission, is admitted as a record only: its
-context goes straight to DONE with no load and keeps its generation.
+context goes straight to DONE with no load and keeps its generation. Bulk
+heads with a reason form the record-only tier, ahead of every tier but the
+overdue one, so records of a disabled or aborted queue never wait behind the
+heads of heavier queues.
 
 The free contexts open to bulk jobs leave out the highest context while
 SCHED_CTRL bit 0 is set. Those registers are one cycle old at the pick, so a
@@ -570,6 +598,13 @@ class of the highest context and an admission to it in flight, and it reaches
 the register file of qld_intake without a register. a_admit_class checks that
 a bulk admission to the highest context was picked with the reserve clear, and
 a_reserve_kept that the status stays set until the reserve is cleared.
+a_pass_restart, a_pass_step and a_pass_hold check the pass-over counts,
+a_last_moves that a pointer moves only in an admission cycle, and
+a_latency_alone that a latency-class admission picked with the reserve clear
+while a bulk head waited finds no other context holding a latency-class job.
+Cover points record an overdue admission (c_overdue_admit), a record-only
+tier admission (c_record_tier) and such a latency-class admission
+(c_latency_shared).
 
 5.6 Token Bucket
 ----------------
@@ -581,13 +616,20 @@ latency-class slot issued in the previous cycle. The debit stops at zero, or at
 That product is formed in the cycle of the slot and registered with the event.
 The outcomes with and without the debit are formed in parallel. BUCKET_RATE
 and BUCKET_DEPTH are registered in qld_share, and the refill, cap and debit
-use those copies, so the refill path starts at flops. Only the compare of the
-depth with its copy, which sets the fill, starts at the register file. BUCKET_LEVEL
-reads the whole slots of the live level, sign-extended. The level resets to
-zero, and in the cycle after BUCKET_DEPTH changes it is set to the new depth,
-and the bucket starts full once it is programmed. Without this a 4,096-slot
-bucket filling at half a slot per cycle would leave the first latency jobs after
-programming with no tokens for 8,192 cycles.
+use those copies, so the refill path starts at flops. qld_intake sets
+bucket_fill of sched_cfg_t for one cycle with every accepted BUCKET_DEPTH write,
+in the cycle in which the new depth and pready_o appear. The fill is selected
+by that strobe alone, so a write of an unchanged depth also refills a drained
+bucket, and the select starts at a flop as well. The level is set to the written
+depth at the end of the strobe cycle, and the fill takes the place of any debit
+in that cycle. BUCKET_LEVEL reads the whole slots of the live level,
+sign-extended. The level resets to zero, the reset depth, and the first
+BUCKET_DEPTH write fills it, so the bucket starts full once it is programmed.
+Without the fill a 4,096-slot bucket filling at half a slot per cycle would
+leave the first latency jobs after programming with no tokens for 8,192 cycles.
+The assertion a_depth_with_fill checks that the depth changes only with the
+strobe, which keeps a_bucket_cap free of exceptions, and a_bucket_filled checks
+the level in the cycle after each strobe.
 
 5.7 Counters
 ------------
@@ -785,23 +827,28 @@ qld_ctxmem valid for the closing slots.
 8.3 Record-Only Admissions
 --------------------------
 
-A head whose reason is not REASON_NONE is admitted like any other head, by
-class and deficit, and ignores the queue and code-slot enables. The context
-goes straight to DONE with the head's reason, and qld_out sends its status
-beat in sequence order. The admission pick sees heads one or two cycles late,
-and qld_intake may mark a head ABORT in that time, so the head reason is taken
-at the pick and an abort of the same queue is checked both at the pick and at
-the admission. Any of them makes the admission record-only, and an abort wins
-over DESC. admit_valid_o is low for a record-only admission, so the loader
-expects no load.
+A head whose reason is not REASON_NONE is admitted like any other head of its
+class, and ignores the queue and code-slot enables. A bulk head with a reason
+goes in the record-only tier, and a latency-class one in the latency order.
+The context goes straight to DONE with the head's reason, and qld_out sends
+its status beat in sequence order. The admission pick sees heads one or two
+cycles late, and qld_intake may mark a head ABORT in that time, so the head
+reason is taken at the pick and an abort of the same queue is checked both at
+the pick and at the admission. Any of them makes the admission record-only,
+and an abort wins over DESC. admit_valid_o is low for a record-only
+admission, so the loader expects no load.
 
-Routing these records through a context cannot deadlock. A record waits only
-for a free context of its class, and every busy context ends without help from
-the waiting head: a decoding job ends at its cap at the latest, a loading job
-at its load end or timeout, and a DONE job waits only for records of its own
-queue with lower sequence numbers, which already hold contexts or have left.
-A latency-class record waits for the reserved context while bulk work waits,
-as a latency job does.
+Routing these records through a context cannot deadlock or starve. A record
+waits only for a free context of its class, and every busy context ends
+without help from the waiting head: a decoding job ends at its cap at the
+latest, a loading job at its load end or timeout, and a DONE job waits only
+for records of its own queue with lower sequence numbers, which already hold
+contexts or have left. A bulk record goes at the next bulk admission unless
+an overdue queue or another record comes first in round-robin order. A
+latency-class record waits for a context as a latency job does, the reserved
+one while the reserve is set and bulk work waits, and with the reserve clear
+the first free context once no context holds a latency-class job, its own
+earlier records included.
 
 8.4 Queue Abort
 ---------------

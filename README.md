@@ -69,7 +69,7 @@ register and rule.
 | Port | Dir | Width or type | Function |
 |---|---|---|---|
 | clk_i | in | 1 | Clock |
-| rst_ni | in | 1 | Asynchronous reset, active low |
+| rst_ni | in | 1 | Asynchronous reset, active low. rst_ni may fall at any time and must rise synchronously to clk_i, with the input timing of a data input |
 | psel_i, penable_i, pwrite_i | in | 1 each | APB4 control |
 | paddr_i | in | 16 | APB4 byte address |
 | pwdata_i | in | 32 | APB4 write data |
