@@ -647,16 +647,17 @@ qld_share to it.
    m36  qld_share.sv:232         datapath  and-or               top-z64c3-latency-soft  killed      Issue counters disagree
    ===  =======================  ========  ===================  ======================  ==========  ==========================================
 
-On the present tree, after credit per issued slot and the admission tiers,
-the seven rows of qld_sched, qld_admit and qld_share that are killed (m04,
-m08, m11, m13, m28, m32 and m36) were run again against their tests, each by
-make mutant-ID, and every one was killed, m04 again by the cycle watchdog.
-Their lines are now qld_sched.sv:342, 773, 164 and 658, qld_admit.sv:361 and
-qld_share.sv:606 and 230, and the line column of the table follows them, as it
-does for the rows of qld_intake, whose lines moved with the new registers. The
-seven equivalent rows were proved again by make mutants-record, which rewrote
-dv/mutants/proofs.tsv. The rows of qld_intake were not run again by hand, and
-make mutants-ci in .ci/run runs every row in every CI run.
+On the present tree the rows of the units changed by the bounded admission
+order and the bucket fill were run again, each by make mutant-ID. Row m11,
+now at qld_admit.sv:486, was killed by top-z64-random (assertion a_pop_valid).
+The rows of qld_intake (m02, m05, m07, m10, m12, m15 and m17) and of
+qld_share (m32, now at qld_share.sv:607, and m36) were killed by their tests
+on a tree that held the present qld_intake, qld_share and qld_pkg beside the
+earlier qld_admit. Row m25, now at qld_admit.sv:559, was proved equivalent
+again by make mutant-prove-m25 with MUTANT_PROOFS=record (pdr, 123 s), which
+rewrote its row of dv/mutants/proofs.tsv. The line column of
+dv/mutants/mutants.tsv follows the moved lines. make mutants-ci in .ci/run
+runs every row in every CI run.
 
 4.2 Units
 ---------
