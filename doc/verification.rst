@@ -709,28 +709,28 @@ never moves onto other code when a file changes.
 6.2 Units
 ---------
 
-The figures of Table 11 were measured by ``make coverage OBJ=build/cov
-JOBS=3`` on commit b9a2270, whose RTL is the present one, and the report was
-made again by ``make cover-report`` after the exclusion of qld_out below was
-added. The run holds the 81 tests of the CI list without the model
-self-test, of which 77 passed and the 4 known failures failed as listed. Its
-unit tests ran all eight unit testbenches, the qld_admit testbench with its
-own data file included. Every unit meets the target and no unit is
-listed as a miss.
+The figures of Table 11 were measured by ``make coverage JOBS=3`` with
+OBJCACHE=ccache on a clean copy of commit 59c184f, whose RTL is the present
+one, in 836 s on the shared 8-core machine beside two layouts and the target
+runs. The run holds the 90 tests of the CI list without the model self-test,
+of which 86 passed and the 4 known failures failed as listed. Its unit tests
+ran all eight unit testbenches, the qld_admit testbench with its own data
+file included. Every unit meets the target and no unit is listed as a miss,
+and every functional cover point was hit.
 
 .. table:: Table 11. Line and branch coverage per unit
 
    ==================  ===============  ==============  ==========
    Unit                Lines            Branches        Excluded
    ==================  ===============  ==============  ==========
-   qld_intake          165/165, 100%    75/75, 100%     none
+   qld_intake          171/171, 100%    73/73, 100%     none
    qld_queues          19/19, 100%      45/45, 100%     none
    qld_share_credit    48/48, 100%      34/34, 100%     1 range
    qld_share           103/103, 100%    70/70, 100%     2 ranges
    qld_sched           57/57, 100%      84/84, 100%     none
    qld_sched_bank      25/25, 100%      52/52, 100%     none
    qld_sched_stall     9/9, 100%        6/6, 100%       1 line
-   qld_admit           93/93, 100%      57/57, 100%     none
+   qld_admit           123/123, 100%    67/67, 100%     none
    qld_llrmap          79/79, 100%      69/69, 100%     none
    qld_seq             34/34, 100%      87/87, 100%     none
    qld_ctxmem          9/9, 100%        41/41, 100%     none
@@ -760,9 +760,9 @@ with a bad head 0 to 6 cycles after a context is freed and checks that the
 record carries ABORT. The random trials of that testbench also drive
 backpressure on sreq_ready_i, whose hold arm was otherwise missed by it.
 ``make cover-admit`` builds and runs the qld_admit testbench alone under
-coverage and reports qld_admit from its data file only. It gave 93 of 93
-lines and 57 of 57 branch arms on commit ae65410, whose RTL is the present
-one.
+coverage and reports qld_admit from its data file only. It gave 123 of 123
+lines and 67 of 67 branch arms on a clean copy of commit 59c184f, whose RTL
+is the present one.
 
 Since the deficits of qld_share_credit are held within the credit and debt
 limits, the pick and admission keys of qld_share saturate only when a limit
