@@ -207,6 +207,21 @@ module qld_admit
     weight_sum = weight_half[0] + weight_half[1];
   end
 
+  // Latency work holds a context while the reserve is clear too, so bulk
+  // has one context fewer whenever a latency queue is backlogged or a
+  // context holds a latency job
+  logic bulk_short;
+
+  always_comb begin
+    bulk_short = reserve_i;
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      bulk_short = bulk_short || (backlog_i[q] && queue_cfg_i[q].latency);
+    end
+    for (int c = 0; c < NUM_CTX; c++) begin
+      bulk_short = bulk_short || ((ctx_info_i[c].state != CTX_FREE) && ctx_info_i[c].latency);
+    end
+  end
+
   // Heaviest first, and the lower index first among equal weights
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -217,10 +232,10 @@ module qld_admit
       quota_q        <= '0;
     end else begin
       weight_sum_q <= weight_sum;
-      quota_q      <= reserve_i ? CTX_W'(NUM_CTX - 2) : CTX_W'(NUM_CTX - 1);
+      quota_q      <= bulk_short ? CTX_W'(NUM_CTX - 2) : CTX_W'(NUM_CTX - 1);
       for (int i = 0; i < NUM_QUEUES; i++) begin
         bulk_backlog_q[i] <= backlog_i[i] && !queue_cfg_i[i].latency;
-        if (reserve_i) begin
+        if (bulk_short) begin
           weight_share_q[i] <= SHARE_RESERVED * SHARE_W'(queue_cfg_i[i].weight);
         end else begin
           weight_share_q[i] <= SHARE_OPEN * SHARE_W'(queue_cfg_i[i].weight);
