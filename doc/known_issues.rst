@@ -13,18 +13,20 @@ names the make target that measured it.
    ===  ================================================  ==================================================================
    #    Item                                              Reason
    ===  ================================================  ==================================================================
-   1    Fair share misses 10% in nine scenarios           Where backlogged bulk queues outnumber the bulk contexts, the
+   1    Fair share misses 10% in twelve scenarios         Where backlogged bulk queues outnumber the bulk contexts, the
                                                           lighter queues take turns on a rotating context by whole jobs of 7
-                                                          to 12 passes, so they swing by one or two passes a window, 11% to
-                                                          26% of their share. At 8:4:2:1 on four contexts one pass is 11% of
-                                                          the weight-1 queue's share (fair-share model, section 6.1). Table
-                                                          2 gives each miss, and each of its scenarios is an entry of
-                                                          dv/tests/known_misses.txt (make target-share-*) or
-                                                          dv/tests/known_failures.txt (top-share-*)
+                                                          to 12 passes, so a queue can run several passes ahead of or behind
+                                                          its share in a window. One pass is 6% of a weight-1 queue's window
+                                                          share at 4:2:1:1 and 11% at 8:4:2:1, so both also miss on four
+                                                          contexts on some seeds (fair-share model, section 6.1). The closed
+                                                          loop at 3:1 misses on one seed in four (item 21). Table 2 gives
+                                                          each miss over four frame seeds. Each scenario that misses at the
+                                                          seeds its check runs is an entry of dv/tests/known_misses.txt
+                                                          (make target-share-*) or dv/tests/known_failures.txt (top-share-*)
    2    Weight-1 queues of the team's run miss 10%        A weight-1 queue of the sixteen is owed 3.9 passes a window, and
                                                           one pass is 26% of its share. make target-share-team reports these
-                                                          queues (worst 170.5%, queue 14) and asserts only the weight-4 and
-                                                          weight-8 queues
+                                                          queues (worst 197.7%, queue 6, over its four seeds) and asserts
+                                                          only the weight-4 and weight-8 queues
    3    Most chased passes are abandoned                  A chase trails the sense stream and reaches the limit of 32
                                                           bubbles on most loads that start with few columns written
                                                           (microarchitecture, section 6.3), so the latency target is met
@@ -163,54 +165,68 @@ The share scenarios are measured as section 8.4 of the interface
 specification defines it, with the worst error of each queue over every
 measured window. Credit follows the slots issued, admission works in entitled,
 displaced and key tiers, and queues within their grace time are credited as if
-backlogged (interface specification, sections 8.1 and 8.2). Table 2 lists every
-asserted scenario with a queue outside 10%. The reserve is cleared (four bulk
-contexts) or set (three bulk contexts, with the latency queue idle or, in
-latency-stream, backlogged) as the scenario says.
+backlogged (interface specification, sections 8.1 and 8.2). Every make
+target-share-NAME runs four frame seeds. The CI tests top-share-NAME were run
+by make test at their own seed and at three further seeds (the CI seed plus
+1,000, 2,000 and 3,000) by their harness command line with the seed changed.
+Each figure below is the worst over the four seeds. The reserve is cleared
+(four bulk contexts) or set (three bulk contexts, with the latency queue idle
+or, in latency-stream, backlogged) as the scenario says.
 
-These meet the target: 3:1 (make target-share-two 3.5%, top-share-two 1.9%),
-1:1 (make target-share-even 2.8%, top-share-even 0.7%), 4:2:1:1 with the
-reserve cleared (make target-share-four-open 9.2%, top-share-four-open 4.8%),
-8:4:2:1 with the reserve cleared at Z = 64 (top-share-binary-open 9.8%), the
-closed loop at 3:1 (make target-share-closed 5.2%, top-share-closed 8.5%) and
-the bulk queues beside a backlogged latency queue at Z = 64
-(top-share-latency-stream 7.7%). The issue rate with two or more contexts
-occupied is at least 92.0% in every window of every share scenario, and at
-least 95.2% on the 120-slot code of make target-share-short, which never holds
+These meet the target on every seed: 3:1 (make target-share-two 4.3%,
+top-share-two 3.5%), 1:1 (make target-share-even 2.8%, top-share-even 0.8%),
+4:2:1:1 with the reserve cleared at Z = 64 (top-share-four-open 4.9%), 8:4:2:1
+with the reserve cleared at Z = 64 (top-share-binary-open 10.0%) and the bulk
+queues beside a backlogged latency queue at Z = 64 (top-share-latency-stream
+7.7%). The issue rate with two or more contexts occupied is at least 93.5% in
+every window of every share scenario except the closed loop, where it is at
+least 91.9% (make target-share-closed) and 91.7% (top-share-closed). It is at
+least 94.2% on the 120-slot code of make target-share-short, which never holds
 a pass.
 
-.. table:: Table 2. Queues outside the fair-share target
+Table 2 lists every asserted scenario with a queue outside 10% on any seed.
 
-   ===========================  =======  ========  =============================================
+.. table:: Table 2. Queues outside the fair-share target, worst of four seeds
+
+   ===========================  =======  ========  ==============================================
    Scenario                     Build    Reserve   Queue (weight): worst error
-   ===========================  =======  ========  =============================================
-   target-share-four            default  set       q2 (1): 27.5%, q3 (1): 27.2%
-   target-share-binary          default  set       q2 (2): 20.5%, q3 (1): 43.0%
-   target-share-binary-open     default  cleared   q2 (2): 14.6%, q3 (1): 20.4%
-   target-share-team            default  cleared   q0 (8): 15.6%, q1 (8): 13.8%, q2 (4): 34.1%,
-                                                   q3 (4): 39.1%, weight-1 queues 115.8% to
-                                                   170.5%
-   target-share-latency-stream  default  set       q2 (1): 10.8% (bulk queues)
-   top-share-four-reserve       z64c4    set       q2 (1): 12.0%, q3 (1): 17.8%
-   top-share-binary-reserve     z64c4    set       q1 (4): 18.3%, q2 (2): 10.7%, q3 (1): 55.0%
-   top-share-team               z64c4    cleared   q0 (8): 15.9%, q2 (4): 18.4%, q3 (4): 32.3%
-   top-share                    z64c3    set       q1 (2): 14.5%, q2 (1): 26.5%, q3 (1): 20.6%
+   ===========================  =======  ========  ==============================================
+   target-share-four            default  set       q1 (2): 13.9%, q2 (1): 27.5%, q3 (1): 33.0%
+   target-share-binary          default  set       q1 (4): 28.0%, q2 (2): 36.0%, q3 (1): 77.2%
+   target-share-binary-open     default  cleared   q2 (2): 14.6%, q3 (1): 31.8%
+   target-share-four-open       default  cleared   q2 (1): 14.4% (seed 2149, 9.5% on the others)
+   target-share-team            default  cleared   q0 (8): 33.2%, q1 (8): 20.6%, q2 (4): 39.1%,
+                                                   q3 (4): 44.8%, weight-1 queues 146.9% to
+                                                   197.7%
+   target-share-latency-stream  default  set       q2 (1): 10.8% (bulk queues, seed 233, 9.3% on
+                                                   the others)
+   target-share-closed          default  cleared   q1 (1): 10.4% (seed 3113, 8.6% on the others)
+   top-share                    z64c3    set       q1 (2): 16.7%, q2 (1): 30.4%, q3 (1): 39.5%
                                                    (two bulk contexts)
-   ===========================  =======  ========  =============================================
+   top-share-four-reserve       z64c4    set       q2 (1): 35.8%, q3 (1): 29.8%
+   top-share-binary-reserve     z64c4    set       q1 (4): 33.7%, q2 (2): 38.2%, q3 (1): 66.9%
+   top-share-team               z64c4    cleared   q0 (8): 20.5%, q1 (8): 24.4%, q2 (4): 34.1%,
+                                                   q3 (4): 32.3%
+   top-share-closed             z64c4    cleared   q1 (1): 10.5% (seed 2173, 8.5% on the others)
+   ===========================  =======  ========  ==============================================
+
+At the seed of make test, whose figures dv/tests/known_failures.txt holds,
+top-share gives 26.5%, top-share-four-reserve 17.8%, top-share-binary-reserve
+55.0% and top-share-team 32.3%, and top-share-closed meets the target (8.5%).
 
 Five scenarios are reported and not asserted, because they miss by arithmetic
 or measure something else: binary-c3 (8:4:2:1 on two bulk contexts, make
-target-share-binary-c3 92.4%, top-share-binary-c3 32.7%), team-flat (weights
-4,4,4,4 and twelve of 1, make target-share-team-flat 131.2%, weight-4 queues
+target-share-binary-c3 100.0%, top-share-binary-c3 95.4%), team-flat (weights
+4,4,4,4 and twelve of 1, make target-share-team-flat 172.3%, weight-4 queues
 up to 42.2%), short (make target-share-short 59.0%), soft (make
 target-share-soft 126.6%) and class-change (make target-share-class-change
-42.8%). Every job completes in all of them.
+118.6%). Every job completes in all of them on every seed.
 
-In the team's run every job completes. The longest wait for a context is
-10,650 to 17,328 cycles for the weight-8 and weight-4 queues and 49,283 to
-65,629 cycles for the weight-1 queues, and the longest absence from a context
-after a job end 4,547 to 11,221 cycles and 38,199 to 47,253 cycles (make
-target-share-team).
+In the team's run every job completes on all four seeds. The longest wait for
+a context is 10,650 to 20,984 cycles for the weight-8 and weight-4 queues and
+46,249 to 77,161 cycles for the weight-1 queues, and the longest absence from
+a context after a job end 4,547 to 14,642 cycles and 34,043 to 53,449 cycles
+(make target-share-team).
 
 Table 3 lists the rules that were tried. Rows 1 to 8 changed the admission
 key alone and were measured before held passes existed. Row 9 is the design

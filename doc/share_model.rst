@@ -512,59 +512,76 @@ context cannot take more than every other pass.
 ========================
 
 Table 9 sets the worst error that the model predicts for each scenario beside
-the figures that the RTL gives with the same rules. The default-build column is
-measured by make target-share-NAME (target-share-four and target-share-binary
-for four and binary) and the Z = 64 column by the CI tests top-share-two,
-top-share-even, top-share-four-open, top-share-binary-open,
+the figures that the RTL gives with the same rules, each the worst of four
+frame seeds. The default-build column is measured by make target-share-NAME
+(target-share-four and target-share-binary for four and binary), which runs
+the four seeds of TARGET_SEEDS_NAME. The Z = 64 column comes from the CI tests
+top-share-two, top-share-even, top-share-four-open, top-share-binary-open,
 top-share-four-reserve, top-share-binary-reserve, top-share-team,
 top-share-binary-c3, top-share-team-flat, top-share-closed, top-share-short,
-top-share-soft and top-share-latency-stream. The RTL runs draw their frames
-from other seeds than the model, so single figures differ by a pass or two of
-the lightest queue, which is 11% to 26% of its window share.
+top-share-soft and top-share-latency-stream, each run by make test at its own
+seed and by its harness command line at that seed plus 1,000, 2,000 and
+3,000. The RTL runs draw their frames from other seeds than the model, so
+single figures differ by a pass or two of the lightest queue, which is 6% to
+26% of its window share.
 
 .. table:: Table 9. Worst error per scenario, model and RTL
 
    ============================  ==================  ============================  ============================
-   Scenario                      Model, worst of     RTL, default build            RTL, Z = 64
-                                 three seeds
+   Scenario                      Model, worst of     RTL, default build, worst     RTL, Z = 64, worst of four
+                                 three seeds         of four seeds                 seeds
    ============================  ==================  ============================  ============================
-   two                           2.1%                3.5%                          1.9%
-   even                          1.5%                2.8%                          0.7%
-   four-open                     6.8%                9.2%                          4.8%
-   binary-open                   12.8%               20.4%                         9.8%
-   four                          29.8%               27.5%                         17.8%
-   binary                        44.8%               43.0%                         55.0%
-   team (weight 8 and 4)         34.5%               39.1%                         32.3%
-   binary-c3                     91.6%               92.4% (z64c3 build)           32.7%
-   team-flat                     165.2%              131.2%                        124.8%
-   closed                        7.7%                5.2%                          8.5%
-   short                         20.0%, issue 100%   59.0%, issue at least 95.2%   27.2%, issue at least 99.7%
-   soft                          100%                126.6%                        98.0%
+   two                           2.1%                4.3%                          3.5%
+   even                          1.5%                2.8%                          0.8%
+   four-open                     6.8%                14.4%                         4.9%
+   binary-open                   12.8%               31.8%                         10.0%
+   four                          29.8%               33.0%                         35.8%
+   binary                        44.8%               77.2%                         66.9%
+   team (weight 8 and 4)         34.5%               44.8%                         34.1%
+   binary-c3                     91.6%               100.0% (z64c3 build)          95.4%
+   team-flat                     165.2%              172.3%                        164.3%
+   closed                        7.7%                10.4%                         10.5%
+   short                         20.0%, issue 100%   59.0%, issue at least 94.2%   27.2%, issue at least 99.7%
+   soft                          100%                126.6%                        182.6%
    latency-stream (bulk queues)  33.8%               10.8%                         7.7%
    ============================  ==================  ============================  ============================
 
-The model and the RTL agree on which scenarios meet 10% and which miss, with
-two exceptions and three gaps of more than a few points.
+The model and the RTL differ on whether 10% is met in four scenarios
+(four-open, binary-open, closed and latency-stream), and by more than a few
+points in binary and short.
 
-- binary-open meets 10% at Z = 64 (9.8%) and misses at the default build
-  (20.4%). Both runs miss or pass by one and two passes of the weight-1 queue,
-  which is owed about nine passes a window. Its error changes sign from window
-  to window, so its long-run share is right.
-- latency-stream meets 10% for the bulk queues at Z = 64 and misses by 0.8% at
-  the default build, against 33.8% in the model. The two are not the same
-  case. The RTL scenario has bulk queues of 4:2:1 and a latency queue of
-  weight 2 with a BUCKET_DEPTH of 288 slots, where the model's has 4:2:1:1 and
-  a weight-1 latency queue with a BUCKET_DEPTH of 4,096. The model was not run
-  on the RTL's case.
+- four-open meets 10% in the model (6.8%) and at Z = 64 (4.9%), and misses at
+  the default build on one seed of four (14.4% on seed 2149, 9.5% on the
+  others). A weight-1 queue there is owed about 17 passes a window, and on
+  that seed it falls between two and three passes behind in one window and
+  wins them back in the next.
+- binary-open meets 10% at Z = 64 (10.0%) and misses at the default build
+  (31.8%), against 12.8% in the model. The weight-1 queue is owed about nine
+  passes a window, so the default-build figure is about three passes, in the
+  first measured window of seed 1151. Its error changes sign from window to
+  window, so its long-run share is right.
+- closed meets 10% in the model (7.7%) and misses on one seed of four in the
+  RTL, 10.4% at the default build (seed 3113) and 10.5% at Z = 64 (seed
+  2173). In those windows the weight-3 queue, with one job in flight, falls
+  3.5% short of its share, which comes to 10.4% and 10.5% of the weight-1
+  queue's.
+- latency-stream meets 10% for the bulk queues at Z = 64 and misses by 0.8%
+  at the default build on one seed of four, against 33.8% in the model. The
+  two are not the same case. The RTL scenario has bulk queues of 4:2:1 and a
+  latency queue of weight 2 with a BUCKET_DEPTH of 288 slots, where the
+  model's has 4:2:1:1 and a weight-1 latency queue with a BUCKET_DEPTH of
+  4,096. The model was not run on the RTL's case.
+- binary gives 77.2% at the default build and 66.9% at Z = 64 against 44.8%.
+  Over the seeds the RTL ranges from 20.1% to 77.2% at the default build and
+  from 47.9% to 66.9% at Z = 64, and the model from 19.5% to 44.8%, so the
+  RTL figures spread more widely over seeds than the model's.
 - short gives 59.0% against 20.0%. The RTL scenario runs on three bulk
   contexts with the reserve set (code r867), where the model's runs on four,
   so two weight-1 queues take turns on one context.
-- binary-c3 gives 32.7% in top-share-binary-c3 against 91.6% in the model
-  and 92.4% in make target-share-binary-c3. Both RTL runs are on the z64c3
-  build (Z = 64, three contexts), because the scenario needs three contexts,
-  so its default-build column holds the target's run. The CI run is shorter
-  (ten measured windows against eighteen), has fewer jobs a queue (96, 48, 24
-  and 12 against 160, 80, 40 and 20) and another seed. The gap has not been
-  explained further.
+- binary-c3 gives 32.7% (at the CI seed) to 95.4% over the four seeds of
+  top-share-binary-c3 and 92.4% to 100.0% in make target-share-binary-c3,
+  against 43.1% to 91.6% over the model's seeds. Both RTL runs are on the
+  z64c3 build (Z = 64, three contexts), because the scenario needs three
+  contexts, so its default-build column holds the target's run.
 - team-flat and soft are reported only, and their figures are set by the
   weight-1 queues, which miss by arithmetic in both.

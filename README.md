@@ -185,22 +185,22 @@ RTL, and the share figures of the Z = 64 builds come from make test.
 
 | Figure | Result | Target | Measured by |
 |---|---|---|---|
-| Team's run, 400 hard frames at RBER 4e-3, reserve cleared | 400 CORRECTED, all bit-exact with the model, 556,648 cycles | bit-exact | make target-share-team |
-| Issue rate, two or more contexts occupied | 95.4% to 100%, and at least 92.0% in every window of every share scenario | at least 90% | make target-util, target-share |
-| Issue rate, one context decoding alone | 91.7%, lower over a pause of the sense stream while a chase is abandoned (known issue 4) | 144 of 158 cycles, 91.1% (budget) | make target-util-one |
-| Latency-class hard job beside capped 60-iteration hard or soft bulk jobs | 1,698 cycles at 8 iterations | 1,840 | make target-latency-hard, target-latency-soft |
-| The same with BUCKET_DEPTH of one pass | 1,698 cycles at 8 iterations | 1,840 | make target-latency-hard-shallow, target-latency-soft-shallow |
-| Latency job admitted while a bank-S restore runs | 1,692 cycles at 8 iterations | 1,840 | make target-latency-restore |
-| Latency job after the reserve is set again | 1,687 cycles at 8 iterations | 1,840 | make target-latency-toggle |
-| Latency jobs in one stream, each accepted from 16 cycles before to 160 cycles after the status beat of the one before | worst 756 cycles at 2 iterations | 880 | make target-latency-loop |
-| Fair share, 3:1 and 1:1 | worst 3.5% and 2.8% off | within 10% | make target-share-two, target-share-even |
-| Fair share, 3:1 with each job submitted 100 cycles after the previous status | worst 5.2% off | within 10% | make target-share-closed |
-| Fair share, 4:2:1:1 with the reserve cleared | worst 9.2% off | within 10% | make target-share-four-open |
-| Fair share, 8:4:2:1 with the reserve cleared | worst 20.4% off (weight-1 queue), 9.8% at Z = 64 | within 10% | make target-share-binary-open (missed), top-share-binary-open |
-| Fair share, 4:2:1:1 and 8:4:2:1 with the reserve set (three bulk contexts) | worst 27.5% and 43.0% off (weight-1 queues) | within 10% | make target-share-four, target-share-binary (missed) |
-| Fair share, team's run with the reserve cleared | weight-8 and weight-4 queues worst 39.1% off, weight-1 queues 170.5% (reported), every job completes | within 10% | make target-share-team (missed) |
-| Backlogged latency queue beside 4:2:1 bulk queues | latency slots at most 4,464 a window against the bucket's allowance of 5,812, bulk queues worst 10.8% off (7.7% at Z = 64) | allowance, and within 10% | make target-share-latency-stream (bulk share missed), top-share-latency-stream |
-| Share scenarios reported only: 8:4:2:1 on two bulk contexts, weights 4,4,4,4 and twelve of 1, a 120-slot code, soft jobs at cap 60 | every job completes, worst 92.4%, 131.2%, 59.0% and 126.6% off | reported | make target-share-binary-c3, target-share-team-flat, target-share-short, target-share-soft |
+| Team's run, 400 hard frames at RBER 4e-3, reserve cleared | 400 CORRECTED on each of four seeds, all bit-exact with the model, 556,648 to 565,199 cycles | bit-exact | make target-share-team (four seeds) |
+| Issue rate, two or more contexts occupied | 95.4% to 100%, and at least 91.9% in every window of every share scenario (93.6% outside the closed loop) | at least 90% | make target-util (one seed each), target-share (four seeds each) |
+| Issue rate, one context decoding alone | 91.7%, lower over a pause of the sense stream while a chase is abandoned (known issue 4) | 144 of 158 cycles, 91.1% (budget) | make target-util-one (one seed) |
+| Latency-class hard job beside capped 60-iteration hard or soft bulk jobs | 1,698 cycles at 8 iterations, worst of 50 jobs in each | 1,840 | make target-latency-hard, target-latency-soft (one seed each) |
+| The same with BUCKET_DEPTH of one pass | 1,698 cycles at 8 iterations, worst of 50 jobs in each | 1,840 | make target-latency-hard-shallow, target-latency-soft-shallow (one seed each) |
+| Latency job admitted while a bank-S restore runs | 1,692 cycles at 8 iterations, worst of 36 jobs | 1,840 | make target-latency-restore (one seed) |
+| Latency job after the reserve is set again | 1,687 cycles at 8 iterations, worst of 6 jobs | 1,840 | make target-latency-toggle (one seed) |
+| Latency jobs in one stream, each accepted from 16 cycles before to 160 cycles after the status beat of the one before | 756 cycles at 2 iterations, worst of 354 jobs | 880 | make target-latency-loop (one seed) |
+| Fair share, 3:1 and 1:1 | worst 4.3% and 2.8% off | within 10% | make target-share-two, target-share-even (four seeds each) |
+| Fair share, 3:1 with each job submitted 100 cycles after the previous status | worst 10.4% off on one seed (weight-1 queue), 8.6% on the other three | within 10% | make target-share-closed (four seeds, missed) |
+| Fair share, 4:2:1:1 with the reserve cleared | worst 14.4% off on one seed (weight-1 queue), 9.5% on the other three, 4.9% at Z = 64 | within 10% | make target-share-four-open (four seeds, missed), top-share-four-open (four seeds) |
+| Fair share, 8:4:2:1 with the reserve cleared | worst 31.8% off (weight-1 queue), 10.0% at Z = 64 | within 10% | make target-share-binary-open (four seeds, missed), top-share-binary-open (four seeds) |
+| Fair share, 4:2:1:1 and 8:4:2:1 with the reserve set (three bulk contexts) | worst 33.0% and 77.2% off (weight-1 queues) | within 10% | make target-share-four, target-share-binary (four seeds each, missed) |
+| Fair share, team's run with the reserve cleared | weight-8 and weight-4 queues worst 44.8% off, weight-1 queues 197.7% (reported), every job completes | within 10% | make target-share-team (four seeds, missed) |
+| Backlogged latency queue beside 4:2:1 bulk queues | latency slots at most 5,108 a window against the bucket's allowance of 5,812, bulk queues worst 10.8% off on one seed, 9.3% on the other three (7.7% at Z = 64) | allowance, and within 10% | make target-share-latency-stream (four seeds, bulk share missed), top-share-latency-stream (four seeds) |
+| Share scenarios reported only: 8:4:2:1 on two bulk contexts, weights 4,4,4,4 and twelve of 1, a 120-slot code, soft jobs at cap 60 | every job completes, worst 100.0%, 172.3%, 59.0% and 126.6% off | reported | make target-share-binary-c3, target-share-team-flat, target-share-short, target-share-soft (four seeds each) |
 | Fair-share model, every share scenario | predicted figures beside the RTL's in doc/share_model.rst, section 7 | - | make share-model |
 | RBER at FER 1e-2, soft3, model against sum-product | 1.794e-2 against 1.937e-2 (ratio 0.926) | within 8% | make fer |
 | Formal proofs at small sizes | qld_queues, qld_out, qld_ctxmem and qld_share (credit with limits, grace and forgiven debt) proved by k-induction, qld_sched bounded at 24 cycles (1,870 s on the present RTL), the carry-save credit totals bounded at 7 cycles, every cover reached and every broken copy caught | every task decided | make formal, make formal-ci (doc/verification.rst, section 5) |
@@ -210,7 +210,7 @@ RTL, and the share figures of the Z = 64 builds come from make test.
 | Full-size synthesis at 450 MHz, before placement, tree before the scheduler rework | 3,087,145 cells, 376,703 flops, 374 macros, worst WC setup slack +455.8 ps. Four runs on the present RTL ended in ABC, the last when ABC ran out of memory on qld_cnu (known issue 13) | no negative slack | make synth (doc/synthesis.rst, section 3.1) |
 | qld_sched alone at the default build, before placement | 71,470 cells, 7,771 flops, worst WC setup slack +72.1 ps (pass_result_i to at_cap_q), with BUCKET_RATE and BUCKET_DEPTH registered beside the token bucket | no negative slack | make synth-sched (doc/synthesis.rst, section 3.5) |
 | RAM per context, tree before the scheduler rework | 472,064 logical bits, 720,896 in macros | about 455 Kbit | make synth |
-| Layout build synthesis at 450 MHz, before placement | 189,714 cells, 30,586 flops, 60 macros, worst WC setup slack +465.7 ps | no negative slack | make synth-layout |
+| Layout build synthesis at 450 MHz, before placement | 189,253 cells, 30,646 flops, 60 macros, worst WC setup slack +439.0 ps | no negative slack | make synth-layout |
 | Gate-level top-level test, layout build netlist in Icarus | seven hard and soft jobs equal to the model in every output beat and status field, 964 cycles, every control output known | one top-level test passes | make gls-top |
 | Gate-level reset from X, layout build netlist in Icarus | every control output known for 2,000 cycles | every control output known | make gls |
 | Unit layouts at the layout build | qld_sched (+61.9 ps setup at WC, +28.2 ps hold at BC), qld_vnu (+418.2 ps, +28.4 ps), qld_seq (+360.1 ps, +28.3 ps, with its code tables in 18 fakeram7_128x64) and qld_intake (+297.7 ps, +36.2 ps) pass on the present RTL, as do qld_perm, qld_out and qld_llrmap, whose RTL has not changed since their runs. On the present RTL qld_ctxmem reached detailed route (430 violations left after its second pass) and qld_cnu at MAX_ROWS 4 global route (+288.0 ps setup), each stopped for memory after three attempts (missed, known issue 19) | every net routed, no router DRC violation, no negative slack at WC and BC | make pnr-UNIT (doc/synthesis.rst, section 3.3) |
