@@ -799,10 +799,12 @@ clear no second context, and bulk admissions go on at the others.
 
 A bulk head is admitted to a free shared context from the first of five
 tiers that holds a waiting head. In the rules below B is the number of bulk
-contexts (NUM_CTX - 1 while the reserve bit is set, NUM_CTX while it is
-clear), Wb is the summed weight of the backlogged bulk queues (section 8.2),
-and a queue holds a context while a job of the queue is loading, ready or
-decoding there. A queue whose job has ended, or whose packet is still being
+contexts. It is NUM_CTX - 1 while the reserve bit is set, a latency-class
+queue is backlogged or a context holds a latency-class job, and NUM_CTX
+otherwise, because with the reserve clear latency work can still hold one
+context while bulk heads wait. Wb is the summed weight of the backlogged bulk
+queues (section 8.2), and a queue holds a context while a job of the queue is
+loading, ready or decoding there. A queue whose job has ended, or whose packet is still being
 sent, therefore holds none.
 
 1. Overdue. A bulk queue whose pass-over count (below) has reached 64.
@@ -883,7 +885,11 @@ condition are one cycle old, and the positive-deficit condition that marks a que
 from the deficit register of the same cycle. Eligibility and entitlement are formed in three registered stages from
 the backlog that qld_share registers, so a change of backlog reaches the
 tiers five cycles later and a change of weight or of the reserve bit four
-cycles later. The D term of each queue is refreshed once every NUM_QUEUES cycles, so
+cycles later. B is formed in the first stage like the reserve bit, so a change
+of B reaches the tiers four cycles after the reserve bit or a context state
+changes, and five cycles after the backlog of a latency-class queue changes.
+A pick made just after a context frees therefore still counts a latency-class
+job that was DONE there. The D term of each queue is refreshed once every NUM_QUEUES cycles, so
 an admission can see a deficit up to NUM_QUEUES + 5 cycles old. N is two or
 three cycles old, and the admission after another waits until the first one
 shows in N. The round-robin orders are registered after the admission that

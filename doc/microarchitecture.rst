@@ -552,7 +552,10 @@ The bulk heads of cycle 0 are masked to the first non-empty tier. Entitlement
 takes three registered stages: the summed weight Wb of the backlogged bulk
 queues with a 16 x 16 matrix of weight comparisons, then eligibility (B x
 weight >= Wb, formed as 4 x B x weight >= F4 x Wb with F4 = 4), then the
-count of eligible queues ranked ahead of each queue against B - 1. One
+count of eligible queues ranked ahead of each queue against B - 1. B is
+registered in the first stage with Wb. It is NUM_CTX - 1 (bulk_short) while
+reserve_i is set, a latency-class queue has backlog_i set or a context that is
+not FREE holds a latency-class job, and NUM_CTX otherwise. One
 register per queue holds the displaced flag. It is set at a bulk admission
 that loads a job for every other bulk queue with a head waiting, no context
 and a positive deficit (owed_i from qld_share), and cleared by the queue's own

@@ -649,12 +649,12 @@ qld_share to it.
 
 On the present tree the rows of the units changed by the bounded admission
 order and the bucket fill were run again, each by make mutant-ID. Row m11,
-now at qld_admit.sv:486, was killed by top-z64-random (assertion a_pop_valid).
+now at qld_admit.sv:501, was killed by top-z64-random (assertion a_pop_valid).
 The rows of qld_intake (m02, m05, m07, m10, m12, m15 and m17) and of
 qld_share (m32, now at qld_share.sv:607, and m36) were killed by their tests
 on a tree that held the present qld_intake, qld_share and qld_pkg beside the
-earlier qld_admit. Row m25, now at qld_admit.sv:559, was proved equivalent
-again by make mutant-prove-m25 with MUTANT_PROOFS=record (pdr, 123 s), which
+earlier qld_admit. Row m25, now at qld_admit.sv:574, was proved equivalent
+again by make mutant-prove-m25 with MUTANT_PROOFS=record (pdr, 289 s), which
 rewrote its row of dv/mutants/proofs.tsv. The line column of
 dv/mutants/mutants.tsv follows the moved lines. make mutants-ci in .ci/run
 runs every row in every CI run.

@@ -268,8 +268,16 @@ module admit_bench
   // ---------------------------------------------------------------------------
   // Reference of the tiers
   // ---------------------------------------------------------------------------
+  // B is one less while the reserve is set, a latency queue is backlogged or
+  // a context that is not FREE is shown as latency class
   function automatic int bulk_contexts();
-    return reserve ? NUM_CTX - 1 : NUM_CTX;
+    bit fewer;
+    fewer = reserve;
+    for (int q = 0; q < NUM_QUEUES; q++) if (backlogged[q] && latency[q]) fewer = 1'b1;
+    for (int c = 0; c < NUM_CTX; c++) begin
+      if (state[c] != CTX_FREE && ((reserve && c == RESERVED) || latency_job(c))) fewer = 1'b1;
+    end
+    return fewer ? NUM_CTX - 1 : NUM_CTX;
   endfunction
 
   // Queue expected at the next admission, or -1
@@ -397,10 +405,12 @@ module admit_bench
     end
 
     // A context freed by the test, with the admission the reference expects
-    // and now and then a queue abort a few cycles later
+    // and now and then a queue abort a few cycles later. The tiers are taken
+    // before the free, because a DONE latency job that leaves reaches the
+    // registered bulk context count only after the pick.
     if (free_request >= 0) begin
-      state[free_request] = CTX_FREE;
       update_queues();
+      state[free_request] = CTX_FREE;
       expect_queue = expected_queue();
       seen_queue   = -1;
       free_request = -1;
@@ -680,6 +690,7 @@ module admit_bench
       free_and_check(0, 0, "displaced queue 0 ahead of the key tier");
       job_end(0);
       free_and_check(0, 2, "queue 2 by key once nobody is displaced");
+      directed_latency_work();
       directed_records();
       directed_bounds();
       return;
@@ -787,6 +798,57 @@ module admit_bench
     latency[4] = 1'b0;
     directed_records();
     directed_bounds();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Directed latency work beside bulk, reserve clear, two contexts
+  // ---------------------------------------------------------------------------
+  // Bulk queues 0 and 1 at 3:1 share context 0, and both are owed credit.
+  // With B = 2 queue 0 is entitled (24 >= 16). While latency queue 5 holds
+  // context 1 and has a head waiting, or leaves a DONE context there, B is 1
+  // and nobody is entitled. Queue 0 then takes context 0 by key once, which
+  // displaces queue 1, and queue 1 goes next from the displaced tier.
+  task automatic directed_latency_work();
+    int others;
+    reserve = 1'b0;
+    setup('{0, 5}, '{3, 1, 1, 1, 1, 1, 1, 1}, '{20, 10, 0, 0, 0, 0, 0, 0},
+          '{2, 2, 0, 0, 0, 1, 0, 0});
+    latency[5] = 1'b1;
+    set_owed('{1, 1, 1, 1, 1, 1, 1, 1});
+    wait_cycles(SETTLE);
+    free_until(1, OVERDUE + 2 * NUM_QUEUES, 2, "3:1 beside a backlogged latency queue", others);
+    check(admitted_tier == 4 && others == 1, $sformatf(
+          "3:1 beside a backlogged latency queue: queue 1 from tier %0d after %0d others, %s",
+          admitted_tier, others, "expected the displaced tier after one"));
+
+    // Latency queue 5 has no head and its job is DONE in context 1
+    setup('{0, 5}, '{3, 1, 1, 1, 1, 1, 1, 1}, '{20, 10, 0, 0, 0, 0, 0, 0},
+          '{2, 2, 0, 0, 0, 0, 0, 0});
+    latency[5] = 1'b1;
+    set_owed('{1, 1, 1, 1, 1, 1, 1, 1});
+    job_end(1);
+    wait_cycles(SETTLE);
+    free_until(1, OVERDUE + 2 * NUM_QUEUES, 2, "3:1 beside a DONE latency job", others);
+    check(admitted_tier == 4 && others == 1, $sformatf(
+          "3:1 beside a DONE latency job: queue 1 from tier %0d after %0d others, %s",
+          admitted_tier, others, "expected the displaced tier after one"));
+
+    // No latency work: queue 2 of weight 1 holds context 1, Wb is 5 and
+    // queue 0 is entitled (24 >= 20). It retakes context 0 at every job end
+    // ahead of queue 1, displaced and with the larger key.
+    setup('{0, 2}, '{3, 1, 1, 1, 1, 1, 1, 1}, '{0, 10, 0, 0, 0, 0, 0, 0},
+          '{2, 2, 0, 0, 0, 0, 0, 0});
+    set_owed('{1, 1, 1, 1, 1, 1, 1, 1});
+    for (int n = 0; n < 3; n++) begin
+      job_end(0);
+      free_and_check(0, 0, $sformatf("3:1 with no latency work, entitled queue 0, free %0d", n));
+      check(admitted_tier == 3, $sformatf(
+            "3:1 with no latency work: queue 0 from tier %0d, expected entitled", admitted_tier));
+      refill(0, 2);
+      refill(1, 2);
+    end
+    check(ref_displaced[1], "queue 1 not displaced in the reference");
+    reserve = 1'b1;
   endtask
 
   // ---------------------------------------------------------------------------

@@ -440,6 +440,7 @@ module sched_bench
   int         seen_rate_change;
   int         seen_depth_change;
   int         seen_refill;
+  bit         refill_due;
   int         seen_keep_either;
   int         seen_stall;
   int         seen_soft;
@@ -724,9 +725,20 @@ module sched_bench
     end
     for (int q = 0; q < NUM_QUEUES; q++) backlogged[q] = head_valid[q] || holds[q];
 
+    // B is one context fewer while the reserve is set, a latency queue is
+    // backlogged or a context that is not FREE holds a latency job
+    bulk_ctx = sched_cfg.reserve ? NUM_CTX - 1 : NUM_CTX;
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      if (backlogged[q] && is_latency(q)) bulk_ctx = NUM_CTX - 1;
+    end
+    for (int c = 0; c < NUM_CTX; c++) begin
+      if (ctx_info[c].state != CTX_FREE && is_latency(int'(ctx_info[c].queue))) begin
+        bulk_ctx = NUM_CTX - 1;
+      end
+    end
+
     // Eligible when 4 x B x weight >= F4 x Wb, entitled the first B - 1 of
     // those, heaviest first and the lower index first
-    bulk_ctx = sched_cfg.reserve ? NUM_CTX - 1 : NUM_CTX;
     sum = 0;
     for (int q = 0; q < NUM_QUEUES; q++) begin
       if (backlogged[q] && !is_latency(q)) sum += weights[q];
@@ -925,6 +937,7 @@ module sched_bench
     seen_rate_change   = 0;
     seen_depth_change  = 0;
     seen_refill        = 0;
+    refill_due         = 1'b0;
     seen_keep_either   = 0;
     snap_taken         = 1'b0;
     seen_chase         = 0;
@@ -2349,8 +2362,17 @@ module sched_bench
   // The bucket rate alternates every RATE_PERIOD cycles, and the depth
   // changes once, halfway through the arrivals. The depth is written in the
   // first cycle and again with the same value every FILL_PERIOD cycles.
+  // Each period also writes it once at the first cycle after its middle that
+  // finds the bucket below its depth, because a bucket that is mostly full can
+  // miss every periodic write, and whether it does depends on the admissions.
   task automatic drive_bucket();
     sched_cfg.bucket_fill = cycle % FILL_PERIOD == 0;
+    if (cycle % FILL_PERIOD == FILL_PERIOD / 2) refill_due = 1'b1;
+    if (refill_due && longint'(sched_cfg.bucket_depth) == ref_depth_q
+        && ref_level < (ref_depth_q << TOKEN_FRAC)) begin
+      sched_cfg.bucket_fill = 1'b1;
+      refill_due            = 1'b0;
+    end
     if (RATE_PERIOD > 0 && cycle % RATE_PERIOD == RATE_PERIOD - 1) begin
       sched_cfg.bucket_rate = (sched_cfg.bucket_rate == TOKEN_W'(RATE)) ? TOKEN_W'(SECOND_RATE)
           : TOKEN_W'(RATE);
