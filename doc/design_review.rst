@@ -9,8 +9,13 @@ The architecture was reviewed before design work by working concrete cases
 through it. Every fault that was shown with a failing case is listed in Table
 1 with its fix and the test or run that covers it. Rows 11 to 15 come from a
 second reading of the architecture, rows 16 to 19 from the review of any-row
-lanes, rows 20 to 24 from the review of held passes and context turns, and rows 25 to 29 from
-the review of credit per issued slot and entitled residence.
+lanes, rows 20 to 24 from the review of held passes and context turns, rows 25 to 29 from
+the review of credit per issued slot and entitled residence, and rows 30 to 34
+from the review of the bounded admission order (pass-over counts, the overdue
+and record-only tiers, round-robin latency heads and the latency room with the
+reserve cleared), which one reviewer worked through from the requirements, the
+plan, sections 3.2, 8.1, 8.2, 8.5, 9.1 and 9.2 of the interface
+specification and the pass-level model.
 
 .. table:: Table 1. Review findings
 
@@ -170,6 +175,32 @@ the review of credit per issued slot and entitled residence.
         cap 60: a queue that takes turns waits about              share figures for hard jobs of about nine       (reported)
         1.75 windows for one 61-pass job, so no rule              passes
         meets 10%
+   30   Reserve cleared, NUM_CTX 2, bulk 3:1 beside a   High      B counts NUM_CTX - 1 contexts whenever the      top-share-latency-open, make share-model
+        backlogged latency queue: the latency job                 reserve is set, a latency-class queue is        (two latency-open scenarios),
+        holds one context, the weight-3 queue is                  backlogged or a context holds a latency-class   unit-sched (admit bench case)
+        entitled (B = 2) and retakes the other at                 job, so one context rotates
+        every job end, and the weight-1 queue is
+        admitted only through the overdue tier
+        (model: -100%, 149,609 cycles)
+   31   Reserve set, a latency SOFT3 job holds the      Medium    None. The latency bound is stated for the       Known issues, item 27
+        reserved context while bulk heads wait. A                 reserve in effect, and the round-robin bound
+        hard latency job of another queue accepted                of section 8.1 holds
+        100 cycles later waits about 10,000 cycles,
+        and records of aborted latency queues also
+        take the reserved context in turn
+   32   64 record-only admissions pass over a running   Low       None. The bound of section 8.1 still holds      Known issues, item 28
+        queue and a waiting one alike. Both become
+        overdue, and round-robin can give the running
+        queue a second context first
+   33   Firmware clears the latency bit of a queue      Low       None. The specification does not say whether    Known issues, item 29
+        whose job holds the reserved context:                     a job keeps the class of its admission
+        SCHED_STATUS and priority read the class two
+        ways
+   34   Reserve cleared, a backlogged latency queue     Low       None. Only latency work with priority is        Known issues, item 7
+        beside 4:4:4:1: a latency job without                     limited by the bucket
+        priority is picked by deficit and takes 9,752
+        slots in a window against an allowance of
+        9,620 (model)
    ===  ==============================================  ========  ==============================================  ========================================
 
 Table 2 gives the result of each row as last measured. A result marked make
@@ -178,7 +209,9 @@ which 78 tests passed and the four tests listed as known failures failed. That
 commit holds the RTL of 0dcc748, which registers BUCKET_RATE and BUCKET_DEPTH
 in qld_share. On that RTL every make target-latency-, target-util- and
 target-share- target was run again and gave the figures of Table 2 unchanged,
-the team's run included (400 CORRECTED, 556,648 cycles).
+the team's run included (400 CORRECTED, 556,648 cycles). Row 30 was run on
+the present RTL. The share figures of the present RTL over four frame seeds
+are given in section 2 of the known issues.
 
 .. table:: Table 2. Results of the tests and runs
 
@@ -206,7 +239,7 @@ the team's run included (400 CORRECTED, 556,648 cycles).
         On the present RTL qld_sched passed (+61.9 ps setup at WC, +28.2 ps hold at BC), qld_intake
         passed (+297.7 ps, +36.2 ps), qld_ctxmem reached detailed route and qld_cnu (at
         MAX_ROWS 4) global route, and neither of the two finished, so make pnr has not passed (known
-        issues, item 19). make synth-layout on the present RTL: 189,714 cells and +465.7 ps setup at WC before
+        issues, item 19). make synth-layout on the present RTL: 189,253 cells and +439.0 ps setup at WC before
         placement, and make gls-top and make gls passed on its netlist.
         lint-layout, elab-layout, top-layout, lint-layout_rows4 and top-layout-rows4 passed (make lint
         elab test). make synth at full size finished only on the tree before the scheduler rework
@@ -256,4 +289,13 @@ the team's run included (400 CORRECTED, 556,648 cycles).
         one of H = 1
    29   Reported. make target-share-soft 126.6% and top-share-soft 98.0% (interface specification,
         section 8.4)
+   30   The weight-1 queue is admitted without the overdue tier. In top-share-latency-open it is passed
+        over at most 4 times, every job matches the model, and its share misses by 10.6% at the seed of
+        make test and up to 43.4% over four seeds, because one bulk context is left (known issues, item
+        1). make share-model gives 23.9% to 29.4% for the case, against -100% before the fix.
+        unit-sched passed with the directed case, which fails on the earlier qld_admit
+   31   Not fixed (known issues, item 27)
+   32   Not fixed (known issues, item 28)
+   33   Not fixed (known issues, item 29)
+   34   Not fixed (known issues, item 7)
    ===  ================================================================================================

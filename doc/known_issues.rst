@@ -13,7 +13,7 @@ names the make target that measured it.
    ===  ================================================  ==================================================================
    #    Item                                              Reason
    ===  ================================================  ==================================================================
-   1    Fair share misses 10% in twelve scenarios         Where backlogged bulk queues outnumber the bulk contexts, the
+   1    Fair share misses 10% in thirteen scenarios       Where backlogged bulk queues outnumber the bulk contexts, the
                                                           lighter queues take turns on a rotating context by whole jobs of 7
                                                           to 12 passes, so a queue can run several passes ahead of or behind
                                                           its share in a window. One pass is 6% of a weight-1 queue's window
@@ -53,9 +53,13 @@ names the make target that measured it.
                                                           bucket's refill and depth, so a lasting excess passes it. In
                                                           top-share-latency-stream the latency queue takes about 1.7 times
                                                           the bucket rate in every window and meets the allowance, and in
-                                                          make target-share-latency-stream its 4,464 slots a window follow
-                                                          its fair share of 2/9 rather than the bucket (verification plan,
-                                                          section 3)
+                                                          make target-share-latency-stream its up to 5,108 slots a window
+                                                          (four seeds) follow its fair share of 2/9 rather than the bucket
+                                                          (verification plan, section 3). With the reserve cleared a latency
+                                                          job without priority is still picked by deficit, so the bucket
+                                                          does not cap latency slots either. make share-model gave 9,752
+                                                          slots in a window against an allowance of 9,620 for a
+                                                          backlogged latency queue beside 4:4:4:1 on four contexts
    8    A pass of one slot is followed by one idle cycle  seq_ready_next_o is formed from registers alone, so the pick
                                                           cannot start a pass in the cycle after a one-slot pass
                                                           (microarchitecture, section 2.2). Only a code of one block column
@@ -82,7 +86,7 @@ names the make target that measured it.
    14   The default build is elaborated outside CI        make elab-default spends about nine minutes in Yosys on qld_cnu at
                                                           Z = 256, so make elab in CI checks only the layout and z64 builds
    15   Two proofs are bounded, at 24 and 7 cycles        k-induction of qld_sched would need invariants over the context
-                                                          table, bank S and the chase state, and its bounded run takes 10 to
+                                                          table, bank S and the chase state, and its bounded run takes 2 to
                                                           31 minutes (make formal-qld_sched-prove), so make formal-ci leaves
                                                           it out. The carry-save credit totals of qld_share are proved at
                                                           fixed weights and the reset quantum, and their identity is
@@ -118,16 +122,16 @@ names the make target that measured it.
    21   Closed-loop share needs a short turnaround        With one job in flight the weight-3 queue of 3:1 falls below its
                                                           72.5% once the firmware turnaround passes about 250 cycles,
                                                           whatever the rules (fair-share model, section 6.1). make
-                                                          share-model gives 13% to 21% at 200 cycles, and make
-                                                          target-share-closed and top-share-closed run 100 cycles (5.2% and
-                                                          8.5%)
+                                                          share-model gives 13% to 21% at 200 cycles. make
+                                                          target-share-closed and top-share-closed run 100 cycles and miss
+                                                          on one seed of four each (10.4% and 10.5%, section 2)
    22   make coverage runs outside CI                     It took about 10,000 CPU seconds (5,319 s on three cores) when
                                                           its objects were not in the compiler cache, nearly all of it
                                                           compiling instrumented C++, and 1,447 s on a warm cache
                                                           (verification plan, section 6.4)
    23   Model and RTL differ in four share scenarios      binary-open (make share-model 12.8%, make target-share-binary-open
-                                                          20.4%), latency-stream, short and binary-c3 (fair-share model,
-                                                          section 7). Two of the gaps come from scenarios that differ
+                                                          31.8% over four seeds), latency-stream, short and binary-c3
+                                                          (fair-share model, section 7). Two of the gaps come from scenarios that differ
                                                           between the model and the harness, and the binary-c3 gap at Z = 64
                                                           and the binary-open gap are not explained beyond one or two passes
                                                           of the weight-1 queue
@@ -155,7 +159,34 @@ names the make target that measured it.
                                                           the reserved context and cannot start. top-z64c3-latency-loop
                                                           accepts jobs at most 4 cycles before the status beat of the job
                                                           ahead (make target-latency-loop 16) and meets the bound, and a
-                                                          loop whose BUCKET_RATE lets the bucket run dry is not tested
+                                                          loop whose BUCKET_RATE lets the bucket run dry is not tested. The
+                                                          latency-class heads of other queues go ahead in round-robin order
+                                                          (section 8.1), so a job accepted while up to NUM_QUEUES - 1 such
+                                                          heads wait, or while records of aborted latency queues take the
+                                                          reserved context, is not held to the bound by any test
+   28   An overdue queue may take a second context        Pass-overs are counted while a queue has a head waiting, also
+                                                          while it holds a context, and the overdue tier is round-robin
+                                                          with no preference for queues that hold none. After a run of 64
+                                                          record-only admissions a queue that is running can be admitted
+                                                          ahead of one that has waited with no context. The bound of
+                                                          section 8.1 still holds. Found by reasoning in the design review
+                                                          of the admission order and not run
+   29   The class of a job whose queue changes class is   Section 8.1 and SCHED_STATUS speak of a context that holds a
+        not stated                                        latency-class job, and section 8.2 gives priority to a context of
+                                                          a latency-class queue. The specification does not say whether a
+                                                          class change of the queue applies to a job already admitted, nor
+                                                          whether record-only heads of a latency-class queue follow the
+                                                          latency rules or the record-only tier. Found by reasoning in the
+                                                          design review of the admission order
+   30   The wait bounds are counted in admissions         Section 8.1 bounds a wait by the admissions of other queues. A
+                                                          bound in cycles follows from the iteration caps, the code sizes
+                                                          and the output stream, which can hold a DONE context for ever,
+                                                          and is not stated
+   31   The credit-limit case of the admission bound is   A weight-1 queue beside three weight-4 queues with a credit limit
+        not a regression test at the top level            of 0 was admitted at Z = 64 on the tree before the bounded
+                                                          admission order too, so top-wait-credit passes there. The qld_admit
+                                                          testbench holds the case (every waiting queue at the limit) and
+                                                          fails on the earlier qld_admit
    ===  ================================================  ==================================================================
 
 2. Fair Share
@@ -208,11 +239,18 @@ Table 2 lists every asserted scenario with a queue outside 10% on any seed.
    top-share-team               z64c4    cleared   q0 (8): 20.5%, q1 (8): 24.4%, q2 (4): 34.1%,
                                                    q3 (4): 32.3%
    top-share-closed             z64c4    cleared   q1 (1): 10.5% (seed 2173, 8.5% on the others)
+   top-share-latency-open       z64      cleared   q1 (1): 43.4% (bulk queues beside a backlogged
+                                                   latency queue, one bulk context)
    ===========================  =======  ========  ==============================================
 
 At the seed of make test, whose figures dv/tests/known_failures.txt holds,
 top-share gives 26.5%, top-share-four-reserve 17.8%, top-share-binary-reserve
-55.0% and top-share-team 32.3%, and top-share-closed meets the target (8.5%).
+55.0%, top-share-team 32.3% and top-share-latency-open 10.6%, and
+top-share-closed meets the target (8.5%). top-share-latency-open was run at
+its own seed and at seeds 1241, 2241 and 3241 (10.6%, 28.0%, 43.4% and
+36.7%). The latency job holds one of its two contexts, so the bulk queues of
+3:1 take whole jobs in turn on the other, and make share-model predicts 23.9%
+to 29.4% for the same case (scenario latency-open).
 
 Five scenarios are reported and not asserted, because they miss by arithmetic
 or measure something else: binary-c3 (8:4:2:1 on two bulk contexts, make

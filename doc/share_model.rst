@@ -193,6 +193,10 @@ backlogged, so it shows how long that queue waits for admission.
                                                                     reported
    latency-stream  4:2:1:1, latency 1     set      128, 64, 32, 32  Latency queue backlogged with 60 jobs,
                                                    and 60           BUCKET_RATE 32, BUCKET_DEPTH 4,096
+   latency-open    3:1, latency 1         cleared  150, 50 and 60   NUM_CTX 2, latency queue backlogged,
+                                                                    BUCKET_RATE 32, BUCKET_DEPTH 4,096
+   latency-flat    4:4:4:1, latency 1     cleared  100, 100, 100,   Latency queue backlogged, BUCKET_RATE
+                                                   40 and 60        32, BUCKET_DEPTH 4,096
    wait-bulk       1,8,8,8,8, latency 1   set      5, then 60 each  BUCKET_RATE 64, BUCKET_DEPTH 1,064,
                                                                     reported
    wait-limit      1,4,4,4                set      5, then 60 each  CREDIT_LIMIT 0 whatever the rules
@@ -441,6 +445,8 @@ the three seeds.
    latency-stream  Bulk queues           30.9, 33.8, 31.2%    96.1%   656           Missed. Latency slots
                                                                                     at most 7,632 a window
                                                                                     against 9,620
+   latency-open    Bulk queues           27.7, 23.9, 29.4%    91.1%   1,573         Missed (weight-1)
+   latency-flat    Bulk queues           33.0, 27.7, 47.3%    96.5%   867           Missed (weight-1)
    ==============  ====================  ===================  ======  ============  =====================
 
 In team the weight-1 queues are off by up to 190.2%, as the arithmetic of
@@ -544,6 +550,8 @@ single figures differ by a pass or two of the lightest queue, which is 6% to
    short                         20.0%, issue 100%   59.0%, issue at least 94.2%   27.2%, issue at least 99.7%
    soft                          100%                126.6%                        182.6%
    latency-stream (bulk queues)  33.8%               10.8%                         7.7%
+   latency-open (bulk queues)    29.4%               Not run                       43.4%
+   latency-flat (bulk queues)    47.3%               Not run                       Not run
    ============================  ==================  ============================  ============================
 
 The model and the RTL differ on whether 10% is met in four scenarios

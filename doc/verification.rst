@@ -334,6 +334,9 @@ the builds they run on are given in dv/builds.mk. Table 5 lists them.
    top-share-latency-    z64c4      A backlogged latency queue beside 4:2:1 bulk queues, its
    stream                           slots asserted within the bucket's allowance in every
                                     window and the bulk shares asserted among themselves
+   top-share-latency-    z64        3:1 on two contexts with the reserve cleared beside a
+   open                             backlogged latency queue, bulk shares asserted among
+                                    themselves, every head within the wait bound
    top-share-class-      z64c4      Weight and class of busy queues rewritten in mid-traffic
    change                           (--class-change), SHARE_LIMIT and SHARE_GRACE programmed,
                                     every job bit-exact, shares reported

@@ -165,6 +165,19 @@ Scenario preset(const std::string& name) {
     s.reserve = true;
     s.bucket_rate = 32;
     s.bucket_depth = 4096;
+  } else if (name == "latency-open") {
+    s.weights = {3, 1, 1};
+    s.latency = {2};
+    s.queue_jobs = {150, 50, 60};
+    s.contexts = 2;
+    s.bucket_rate = 32;
+    s.bucket_depth = 4096;
+  } else if (name == "latency-flat") {
+    s.weights = {4, 4, 4, 1, 1};
+    s.latency = {4};
+    s.queue_jobs = {100, 100, 100, 40, 60};
+    s.bucket_rate = 32;
+    s.bucket_depth = 4096;
   } else if (name == "wait-bulk") {
     s.weights = {1, 8, 8, 8, 8, 1};
     s.latency = {5};
@@ -198,7 +211,8 @@ Scenario preset(const std::string& name) {
 
 const std::vector<std::string> kScenarios{"two",       "even",      "four-open", "binary-open", "four",
                                           "binary",    "team",      "binary-c3", "team-flat",   "closed",
-                                          "short",     "soft",      "latency-stream"};
+                                          "short",     "soft",      "latency-stream", "latency-open",
+                                          "latency-flat"};
 const std::vector<std::string> kWaitScenarios{"wait-bulk", "wait-limit", "wait-latency", "wait-open"};
 
 // -----------------------------------------------------------------------------
@@ -239,7 +253,8 @@ struct Options {
 std::string usage() {
   return "usage: qld_ref share [--scenario NAME|all|waits] [options]\n"
          "scenarios: two even four-open binary-open four binary team binary-c3 team-flat closed\n"
-         "           short soft latency-stream (or custom, from the options alone)\n"
+         "           short soft latency-stream latency-open latency-flat\n"
+         "           (or custom, from the options alone)\n"
          "waits:     wait-bulk wait-limit wait-latency wait-open, not in all (--scenario waits)\n"
          "  --weights LIST          queue weights, W or WxN items\n"
          "  --reserve 0|1           reserve bit (highest context for the latency class)\n"
@@ -616,7 +631,6 @@ class Model {
         data_beats_(s.slots ? s.slots * code.data_cols / code.cols : code.data_cols), jobs_(std::move(jobs)) {
     turnaround_ = kTurnaround + hold_;
     held_allowed_ = rules_.held && slots_ >= kHeldFactor * turnaround_;
-    bulk_contexts_ = s.contexts - (s.reserve ? 1 : 0);
     contexts_.resize(s.contexts);
     queues_.resize(s.weights.size());
     for (size_t q = 0; q < queues_.size(); ++q) queues_[q].weight = s.weights[q];
@@ -769,12 +783,18 @@ void Model::entitle() {
   const int queues = static_cast<int>(queues_.size());
   long wb = 0;
   int backlogged = 0;
+  bool latency_backlogged = false;
   for (const Queue& queue : queues_) {
-    if (!queue.latency && queue.backlogged()) {
+    if (queue.latency) {
+      latency_backlogged = latency_backlogged || queue.backlogged();
+    } else if (queue.backlogged()) {
       wb += queue.weight;
       ++backlogged;
     }
   }
+
+  // bulk contexts, one fewer while latency work is present
+  bulk_contexts_ = s_.contexts - (s_.reserve || latency_backlogged || latency_held() ? 1 : 0);
   crowded_ = backlogged > bulk_contexts_;
   std::vector<int> eligible;
   for (int q = 0; q < queues; ++q) {

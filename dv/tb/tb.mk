@@ -665,6 +665,16 @@ TOP_ARGS_share-latency-stream := --code r889_z64.qct --rber 4e-3 --queues 4 --we
                                  --share-classes bulk --assert-targets --name ci-latency-stream \
                                  --seed 233
 
+# Two contexts with the reserve cleared beside a latency queue kept
+# backlogged, which holds one of them, so the bulk queues share the other
+TOP_NAMES    += share-latency-open
+TOP_BIN_share-latency-open  := $(TB_SIM_Z64)
+TOP_ARGS_share-latency-open := --code r889_z64.qct --rber 4e-3 --queues 3 --weights 3,1,1 \
+                               --latency-queues 2 --queue-jobs 72,24,40 --reserve 0 \
+                               --bucket-rate 32 --bucket-depth 4096 --share-window 20000 \
+                               --share-classes bulk --wait-bound --assert-targets \
+                               --name ci-latency-open --seed 241
+
 TOP_NAMES    += share-class-change
 TOP_BIN_share-class-change  := $(TB_SIM_Z64C4)
 TOP_ARGS_share-class-change := --code r889_z64.qct --rber 4e-3 --queues 5 --weights 4,2,1,1,1 \

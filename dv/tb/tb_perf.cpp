@@ -637,13 +637,16 @@ void Bench::report_targets() {
 // -----------------------------------------------------------------------------
 // Latency admission
 // -----------------------------------------------------------------------------
-// Latency jobs may take a shared context only while no bulk descriptor waits.
-// A bulk descriptor accepted well before the newest of them was requested must
-// not go on waiting while they hold every shared context.
+// Latency jobs may take a shared context only while no bulk descriptor waits,
+// or with the reserve cleared while no context holds a latency job. A bulk
+// descriptor accepted well before the newest of them was requested must not
+// go on waiting while they hold every shared context. The highest context is
+// shared while the reserve is cleared.
 void Bench::check_admission() {
   if (admission_failed_ || build_.num_ctx < 2) return;
+  const int shared = options_.reserve == 0 ? build_.num_ctx : build_.num_ctx - 1;
   uint64_t newest = 0;
-  for (int c = 0; c < build_.num_ctx - 1; ++c) {
+  for (int c = 0; c < shared; ++c) {
     const int index = ctx_job_[c];
     if (index < 0 || !jobs_[index].latency) return;
     newest = std::max(newest, jobs_[index].request_cycle);
