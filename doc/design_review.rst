@@ -239,7 +239,7 @@ are given in section 2 of the known issues.
         On the present RTL qld_sched passed (+61.9 ps setup at WC, +28.2 ps hold at BC), qld_intake
         passed (+297.7 ps, +36.2 ps), qld_ctxmem reached detailed route and qld_cnu (at
         MAX_ROWS 4) global route, and neither of the two finished, so make pnr has not passed (known
-        issues, item 19). make synth-layout on the present RTL: 189,253 cells and +439.0 ps setup at WC before
+        issues, item 19). make synth-layout on the present RTL: 190,407 cells and +461.0 ps setup at WC before
         placement, and make gls-top and make gls passed on its netlist.
         lint-layout, elab-layout, top-layout, lint-layout_rows4 and top-layout-rows4 passed (make lint
         elab test). make synth at full size finished only on the tree before the scheduler rework

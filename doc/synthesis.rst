@@ -239,23 +239,23 @@ gls-top, with the code tables of qld_seq in fakeram7_128x64. The fourth was
 made on commit 976d18b, which holds the reworked scheduler (qld_admit, the
 reserve bit, held passes and the bucket debt), again as part of make gls-top.
 The last two ran on a loaded machine beside four layouts, which explains
-their run times. The fifth was made on commit b9a2270, whose RTL is the
-present one (credit per issued slot, the admission tiers and the registered
-bucket rate and depth), as part of make gls, on one core beside two
-syntheses and make coverage.
+their run times. The fifth was made on commit 6e5b159, whose RTL is the
+present one (credit per issued slot, the bounded admission order and the
+bucket fill on every BUCKET_DEPTH write), as part of make gls, on two cores
+beside two unit layouts and make coverage.
 
 .. table:: Table 5. Layout-build synthesis (make synth-layout)
 
    ============================  ==================  ==================  ==================  ==================  ==================
-   Item                          44b9f2e             e804d9f             f5d12f0             976d18b             b9a2270
+   Item                          44b9f2e             e804d9f             f5d12f0             976d18b             6e5b159
    ============================  ==================  ==================  ==================  ==================  ==================
-   Cells                         128,576             181,453             180,001             182,958             189,714
-   Flops                         22,712              29,790              29,788              29,909              30,586
+   Cells                         128,576             181,453             180,001             182,958             190,407
+   Flops                         22,712              29,790              29,788              29,909              30,646
    Macros                        12 fakeram7_128x64  4 fakeram7_128x64   22 fakeram7_128x64  22 fakeram7_128x64  22 fakeram7_128x64
                                  38 fakeram7_64x21   38 fakeram7_64x21   38 fakeram7_64x21   38 fakeram7_64x21   38 fakeram7_64x21
-   Standard-cell and macro area  24,341 um2          32,824 um2          35,145 um2          35,497 um2          36,394 um2
-   Worst setup slack at WC       +587 ps             +469.7 ps           +434.1 ps           +410.7 ps           +465.7 ps
-   Run time and peak memory      8 min, 0.6 GB       7 min, 0.9 GB       42 min, 0.9 GB      46 min, 0.7 GB      12 min, 0.9 GB
+   Standard-cell and macro area  24,341 um2          32,824 um2          35,145 um2          35,497 um2          36,478 um2
+   Worst setup slack at WC       +587 ps             +469.7 ps           +434.1 ps           +410.7 ps           +461.0 ps
+   Run time and peak memory      8 min, 0.6 GB       7 min, 0.9 GB       42 min, 0.9 GB      46 min, 0.7 GB      8 min, 0.9 GB
    ============================  ==================  ==================  ==================  ==================  ==================
 
 Every worst path runs from paddr_i to the register file of qld_intake.
@@ -498,11 +498,12 @@ Table 5, which holds the reworked scheduler. All seven jobs matched the model
 in 1,091 cycles and 71 output beats, with every control output known from
 reset. The cycle count differs from that of the earlier runs because the
 scheduler orders the passes of the two contexts differently. The reset run
-that follows kept every control output known for 2,000 cycles. make gls ran once more on commit b9a2270, on the
-netlist of the fifth run of Table 5, whose RTL is the present one. All seven
-jobs matched the model in 964 cycles and 71 output beats, with every control
-output known from reset, and the reset run kept every control output known
-for 2,000 cycles.
+that follows kept every control output known for 2,000 cycles. make gls ran
+once more on commit 6e5b159, on the netlist of the fifth run of Table 5, whose
+RTL is the present one. All seven jobs matched the model in 964 cycles and 71
+output beats, with every control output known from reset, and the reset run
+kept every control output known for 2,000 cycles. The whole of make gls-top
+gls, the synthesis included, took 15 min 26 s.
 
 To show that the comparison can fail, the top-level test of commit acc831b was
 run once on the same netlist with a copy of the vectors kept outside the

@@ -210,7 +210,7 @@ RTL, and the share figures of the Z = 64 builds come from make test.
 | Full-size synthesis at 450 MHz, before placement, tree before the scheduler rework | 3,087,145 cells, 376,703 flops, 374 macros, worst WC setup slack +455.8 ps. Four runs on the present RTL ended in ABC, the last when ABC ran out of memory on qld_cnu (known issue 13) | no negative slack | make synth (doc/synthesis.rst, section 3.1) |
 | qld_sched alone at the default build, before placement | 71,470 cells, 7,771 flops, worst WC setup slack +72.1 ps (pass_result_i to at_cap_q), with BUCKET_RATE and BUCKET_DEPTH registered beside the token bucket | no negative slack | make synth-sched (doc/synthesis.rst, section 3.5) |
 | RAM per context, tree before the scheduler rework | 472,064 logical bits, 720,896 in macros | about 455 Kbit | make synth |
-| Layout build synthesis at 450 MHz, before placement | 189,253 cells, 30,646 flops, 60 macros, worst WC setup slack +439.0 ps | no negative slack | make synth-layout |
+| Layout build synthesis at 450 MHz, before placement | 190,407 cells, 30,646 flops, 60 macros, worst WC setup slack +461.0 ps | no negative slack | make synth-layout |
 | Gate-level top-level test, layout build netlist in Icarus | seven hard and soft jobs equal to the model in every output beat and status field, 964 cycles, every control output known | one top-level test passes | make gls-top |
 | Gate-level reset from X, layout build netlist in Icarus | every control output known for 2,000 cycles | every control output known | make gls |
 | Unit layouts at the layout build | qld_sched (+61.9 ps setup at WC, +28.2 ps hold at BC), qld_vnu (+418.2 ps, +28.4 ps), qld_seq (+360.1 ps, +28.3 ps, with its code tables in 18 fakeram7_128x64) and qld_intake (+297.7 ps, +36.2 ps) pass on the present RTL, as do qld_perm, qld_out and qld_llrmap, whose RTL has not changed since their runs. On the present RTL qld_ctxmem reached detailed route (430 violations left after its second pass) and qld_cnu at MAX_ROWS 4 global route (+288.0 ps setup), each stopped for memory after three attempts (missed, known issue 19) | every net routed, no router DRC violation, no negative slack at WC and BC | make pnr-UNIT (doc/synthesis.rst, section 3.3) |
