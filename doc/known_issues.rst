@@ -81,7 +81,7 @@ names the make target that measured it.
                                                           16.5 GB beside 7.6 GB of Yosys on the 23 GB machine, so the
                                                           full-size figures are of the tree before the
                                                           scheduler rework (3,087,145 cells, +455.8 ps at WC). On the present
-                                                          RTL make synth-layout gives +465.7 ps and make synth-sched +72.1 ps
+                                                          RTL make synth-layout gives +461.0 ps and make synth-sched +37.2 ps
                                                           before placement (synthesis results, section 3.1)
    14   The default build is elaborated outside CI        make elab-default spends about nine minutes in Yosys on qld_cnu at
                                                           Z = 256, so make elab in CI checks only the layout and z64 builds
@@ -187,6 +187,12 @@ names the make target that measured it.
                                                           admission order too, so top-wait-credit passes there. The qld_admit
                                                           testbench holds the case (every waiting queue at the limit) and
                                                           fails on the earlier qld_admit
+   32   qld_sched has little setup margin at full size    The paths from pass_result_i to at_cap_q and code_busy_o, whose
+                                                          port budget takes 30% of the period, have +37.2 ps at WC before
+                                                          placement (make synth-sched). Their logic did not change, but the
+                                                          mapping of the rest of the module moves them by about 100 ps, and
+                                                          a run on an earlier tree of the bounded admission order missed by
+                                                          76.9 ps on 41 endpoints (synthesis results, section 3.5)
    ===  ================================================  ==================================================================
 
 2. Fair Share

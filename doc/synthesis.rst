@@ -546,12 +546,15 @@ machine.
    qld_out       6,395   1,166  none                +1092.9   ctx_info_i to the eligible vector       15 s
    ==========  =======  ======  ==================  ========  ======================================  ==========
 
-qld_sched was synthesized alone again by make synth-sched on four trees of
+qld_sched was synthesized alone again by make synth-sched on six trees of
 the scheduler rework, given in Table 11. Commit afaaa2a holds the scheduler
 before credit per issued slot and the admission tiers, 83cf9b4 holds them
 with the summed bulk weight of qld_admit formed as a chain of adders, 4fb0a5e
 forms it as a balanced tree, and 2f2e486, whose RTL is that of the present
-tree, registers BUCKET_RATE and BUCKET_DEPTH in qld_share.
+tree before the bounded admission order, registers BUCKET_RATE and
+BUCKET_DEPTH in qld_share. Commit 3faac8d holds the bounded admission order
+with the keyed displaced tier, and 6e5b159, whose RTL is the present one, adds
+the bulk context count of the entitlement.
 The first figure for afaaa2a is the first of that tree at the default build,
 because its earlier runs were at the layout build only.
 
@@ -573,6 +576,12 @@ because its earlier runs were at the layout build only.
                                          code_busy_o +131.1, sched_cfg_i to the round span
                                          of qld_share_credit +154.3. The bucket level is
                                          not among the ten worst endpoints
+   3faac8d   72,164   8,374   -76.9      pass_result_i to code_busy_o (41 endpoints
+                                         failing, all from pass_result_i). pass_result_i
+                                         to at_cap_q -32.8
+   6e5b159   73,063   8,374   +37.2      pass_result_i to at_cap_q. pass_result_i to
+                                         code_busy_o +70.5, sched_cfg_i to the round span
+                                         of qld_share_credit +231.5
    ========  =======  ======  =========  ==================================================
 
 On 4fb0a5e the design failed setup by 56.6 ps at WC before placement, on 17
@@ -588,7 +597,11 @@ period. The worst paths from pass_result_i to the pass decision moved from
 change to their logic, which shows how much the mapping of this module varies
 with the rest of it. The runs took 9 to 35 minutes on the loaded machine (14
 minutes and 694 MB for 2f2e486). The credit per issued slot and the admission
-tiers add about 18,000 cells and 2,000 flops to qld_sched.
+tiers add about 18,000 cells and 2,000 flops to qld_sched, and the bounded
+admission order about 1,600 cells and 600 flops. The paths from pass_result_i
+to the pass decision are the same logic in the last three rows and moved from
++72.1 ps to -76.9 ps and +37.2 ps with the mapping of the rest of the module
+(known issues, item 32). The run of 6e5b159 took 6 minutes and 740 MB.
 
 Table 12 gives the worst setup path at WC into and out of the named registers
 of qld_sched in the run of 2f2e486, as make synth-sched reports them. The
