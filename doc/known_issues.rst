@@ -203,7 +203,9 @@ specification defines it, with the worst error of each queue over every
 measured window. Credit follows the slots issued, admission works in entitled,
 displaced and key tiers, and queues within their grace time are credited as if
 backlogged (interface specification, sections 8.1 and 8.2). Every make
-target-share-NAME runs four frame seeds. The CI tests top-share-NAME were run
+target-share-NAME runs four frame seeds, and every one was run on commit
+bd89de8, whose RTL is the present one, with the figures below, the same as
+on commit a90bda6 before the bulk context count of the entitlement changed. The CI tests top-share-NAME were run
 by make test at their own seed and at three further seeds (the CI seed plus
 1,000, 2,000 and 3,000) by their harness command line with the seed changed.
 Each figure below is the worst over the four seeds. The reserve is cleared

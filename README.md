@@ -181,7 +181,9 @@ outside CI because of their length:
 
 Each figure below names the make target that measured it. Targets are the
 requirements' figures. Every make target-* of the table was run on the present
-RTL, and the share figures of the Z = 64 builds come from make test.
+RTL (commit bd89de8), each fair-share scenario on four frame seeds. The share
+figures of the Z = 64 builds come from the CI tests of make test, at their own
+seed and at three further seeds.
 
 | Figure | Result | Target | Measured by |
 |---|---|---|---|
