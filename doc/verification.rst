@@ -631,14 +631,15 @@ so they vary by a factor of about two.
    qld_share         NUM_CTX = 3, NUM_QUEUES = 4          k-induction, 2      83 s      9 of 9      yes
    qld_share totals  NUM_CTX = 3, NUM_QUEUES = 4,         bounded, 7          37 s      (as above)  yes
                      weights 1 to 4, QUANTUM 8
-   qld_sched         NUM_CTX = 3, NUM_QUEUES = 4          bounded, 24         1,870 s   6 of 6      cover
+   qld_sched         NUM_CTX = 3, NUM_QUEUES = 4          bounded, 24         123 s     6 of 6      cover
    ================  ===================================  ==================  ========  ==========  =======
 
 The cover tasks take 8 s to 89 s and the broken copies 6 s to 192 s. Of
 qld_sched, make formal-ci runs the cover task and not the bounded proof. The
 bounded qld_sched proof (make formal-qld_sched-prove) passed on commit
-2f2e486, which registers the bucket rate in qld_share, in 1,870 s at a load of
-about 14 on eight cores.
+6e5b159, whose RTL is the present one, in 123 s at a load of about 8 on eight
+cores, and on commit 3faac8d in 132 s. On commit 2f2e486, before the bounded
+admission order, it took 1,870 s at a load of about 14.
 
 5.3 Limits
 ----------

@@ -205,7 +205,7 @@ seed and at three further seeds.
 | Share scenarios reported only: 8:4:2:1 on two bulk contexts, weights 4,4,4,4 and twelve of 1, a 120-slot code, soft jobs at cap 60 | every job completes, worst 100.0%, 172.3%, 59.0% and 126.6% off | reported | make target-share-binary-c3, target-share-team-flat, target-share-short, target-share-soft (four seeds each) |
 | Fair-share model, every share scenario | predicted figures beside the RTL's in doc/share_model.rst, section 7 | - | make share-model |
 | RBER at FER 1e-2, soft3, model against sum-product | 1.794e-2 against 1.937e-2 (ratio 0.926) | within 8% | make fer |
-| Formal proofs at small sizes | qld_queues, qld_out, qld_ctxmem and qld_share (credit with limits, grace and forgiven debt) proved by k-induction, qld_sched bounded at 24 cycles (1,870 s on the present RTL), the carry-save credit totals bounded at 7 cycles, every cover reached and every broken copy caught | every task decided | make formal, make formal-ci (doc/verification.rst, section 5) |
+| Formal proofs at small sizes | qld_queues, qld_out, qld_ctxmem and qld_share (credit with limits, grace and forgiven debt) proved by k-induction, qld_sched bounded at 24 cycles (123 s on the present RTL), the carry-save credit totals bounded at 7 cycles, every cover reached and every broken copy caught | every task decided | make formal, make formal-ci (doc/verification.rst, section 5) |
 | Code coverage per unit, CI test list | 100% of lines and of branches in every unit, with 6 excluded ranges and lines, each with its reason, and every functional cover point hit, on the present RTL | 90% of lines and of branches in every unit | make coverage (doc/verification.rst, section 6) |
 | Mutants, 31 one-line RTL faults (30 drawn and one that came back on its moved line) | 22 killed, 9 proved equivalent by eqy, none waived or surviving | every row killed or proved equivalent, at most two waived | make mutants-ci, make mutants-counts (doc/mutants.rst) |
 | CI run on a fresh clone | passed on a fresh clone with an empty HOME, pinned to two cores of a shared machine, in 2,346 s: make lint elab 68 s, make test 1,585 s (79 tests passed, 4 known failures), make mutants-ci 603 s (22 rows killed, 9 proofs from the record, all 31 rows counted by make mutants-counts), make formal-ci 90 s | under an hour on two cores, and the requirements' aim of half an hour (missed, known issue 26) | bash .ci/run (doc/verification.rst, section 6.4) |
