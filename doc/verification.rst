@@ -713,11 +713,11 @@ never moves onto other code when a file changes.
 6.2 Units
 ---------
 
-The figures of Table 11 were measured by ``make coverage JOBS=3`` with
-OBJCACHE=ccache on a clean copy of commit 59c184f, whose RTL is the present
-one, in 836 s on the shared 8-core machine beside two layouts and the target
-runs. The run holds the 90 tests of the CI list without the model self-test,
-of which 86 passed and the 4 known failures failed as listed. Its unit tests
+The figures of Table 11 were measured by ``make coverage JOBS=4`` with
+OBJCACHE=ccache on a clean copy of commit 9f3081f, whose RTL is the present
+one, in 702 s on six cores of the shared 8-core machine beside a unit layout
+and .ci/run. The run holds the 91 tests of the CI list without the model
+self-test, of which 86 passed and the 5 known failures failed as listed. Its unit tests
 ran all eight unit testbenches, the qld_admit testbench with its own data
 file included. Every unit meets the target and no unit is listed as a miss,
 and every functional cover point was hit.
@@ -734,7 +734,7 @@ and every functional cover point was hit.
    qld_sched           57/57, 100%      84/84, 100%     none
    qld_sched_bank      25/25, 100%      52/52, 100%     none
    qld_sched_stall     9/9, 100%        6/6, 100%       1 line
-   qld_admit           123/123, 100%    67/67, 100%     none
+   qld_admit           129/129, 100%    67/67, 100%     none
    qld_llrmap          79/79, 100%      69/69, 100%     none
    qld_seq             34/34, 100%      87/87, 100%     none
    qld_ctxmem          9/9, 100%        41/41, 100%     none
@@ -764,8 +764,8 @@ with a bad head 0 to 6 cycles after a context is freed and checks that the
 record carries ABORT. The random trials of that testbench also drive
 backpressure on sreq_ready_i, whose hold arm was otherwise missed by it.
 ``make cover-admit`` builds and runs the qld_admit testbench alone under
-coverage and reports qld_admit from its data file only. It gave 123 of 123
-lines and 67 of 67 branch arms on a clean copy of commit 59c184f, whose RTL
+coverage and reports qld_admit from its data file only. It gave 129 of 129
+lines and 67 of 67 branch arms on a clean copy of commit 9f3081f, whose RTL
 is the present one.
 
 Since the deficits of qld_share_credit are held within the credit and debt
@@ -914,15 +914,9 @@ top-latency-bucket-change, the two key-saturation tests and the record-only
 admissions of the qld_admit bench. It passed in 2,535 s using 4,960 CPU
 seconds: make -j2 lint elab 69 s, make test 1,682 s (78 passed and the same 4
 known failures), make -k -j2 mutants-ci 679 s (21 rows killed, 7 proofs from
-the record) and make -k -j2 formal-ci 104 s. It was made once more the same
-way on commit d14d199, whose harness shares its reset sequence and bucket
-writes in helpers and whose unit tests share one build and run recipe, while
-a synthesis and a layout ran on five of the other six cores. It passed in
-2,567 s: make -j2 lint elab 82 s, make test 1,778 s (78 passed and the same 4
-known failures), make -k -j2 mutants-ci 640 s (21 rows killed, 7 proofs from
-the record) and make -k -j2 formal-ci 67 s. Its CPU time was not measured.
+the record) and make -k -j2 formal-ci 104 s.
 
-The latest run was made the same way on commit d9e22df, in which make
+A run was made the same way on commit d9e22df, in which make
 mutants-ci covers all 31 rows of the mutant table and make test holds
 top-z64c3-latency-loop, while a full-size synthesis and a unit layout ran on
 other cores. It passed in 2,346 s: make -j2 lint elab 68 s, make test 1,585 s
