@@ -236,8 +236,8 @@ are given in section 2 of the known issues.
         context
    10   make pnr-UNIT at the layout build (Z = 16, MAX_ROWS = 8): qld_vnu and qld_seq pass on RTL equal
         to the present tree's, and qld_perm, qld_out and qld_llrmap on RTL unchanged since their runs.
-        On the present RTL qld_sched passed (+61.9 ps setup at WC, +28.2 ps hold at BC), qld_intake
-        passed (+297.7 ps, +36.2 ps), qld_ctxmem reached detailed route and qld_cnu (at
+        On the present RTL qld_sched passed (+110.2 ps setup at WC, +26.2 ps hold at BC), qld_intake
+        passed (+255.5 ps, +37.5 ps), qld_ctxmem reached detailed route and qld_cnu (at
         MAX_ROWS 4) global route, and neither of the two finished, so make pnr has not passed (known
         issues, item 19). make synth-layout on the present RTL: 190,407 cells and +461.0 ps setup at WC before
         placement, and make gls-top and make gls passed on its netlist.

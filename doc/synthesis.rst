@@ -271,10 +271,12 @@ followed changed qld_sched (with qld_admit and qld_share inside it),
 qld_intake and qld_seq. qld_sched was laid out again on commit 976d18b, which
 holds the rework, on a machine shared with other builds, and its worst setup
 path at WC (+67.1 ps) runs from sched_cfg_i into the token bucket level of
-qld_share. qld_sched and qld_ctxmem were run again on commit 2f2e486, whose
-RTL is the present one, and qld_sched once more on commit a9d658f, with the
-same RTL, where it passed. qld_intake was laid out again on commit 015a438,
-whose RTL is the present one, and passed. The logic of the qld_seq run and
+qld_share. qld_sched and qld_ctxmem were run again on commit 2f2e486, before
+the bounded admission order. qld_sched was laid out on commit 6e5b159, whose
+RTL is the present one, and passed. qld_intake was laid out on commit 015a438,
+before the bucket fill strobe, and on commit f271c83, whose qld_intake and
+qld_pkg are those of the present tree, and passed both times. The logic of
+the qld_seq run and
 the rows of 76325d2 are of the tree before the rework. 76325d2
 adds the hold margin of section 2 to syn/config.mk, and 07eeaed lays out
 qld_seq at 40% and qld_cnu at build layout_rows4. make pnr as a whole has not
@@ -290,9 +292,10 @@ after detailed route with extracted parasitics.
    qld_vnu     afaaa2a  Passed          30,455       0    +418.2    +38.0    +995.8    +28.4
    qld_sched   976d18b  Passed          22,551       0    +67.1     +28.3    +672.9    +31.1
    qld_sched   2f2e486  Global route    -            -    -         -        -         -
-   qld_sched   a9d658f  Passed          28,869       0    +61.9     +31.3    +654.0    +28.2
+   qld_sched   6e5b159  Passed          29,194       0    +110.2    +28.6    +672.5    +26.2
    qld_intake  4da5fa0  Passed          15,994       0    +291.4    +20.2    +736.6    +25.0
    qld_intake  015a438  Passed          16,752       0    +297.7    +43.6    +738.6    +36.2
+   qld_intake  f271c83  Passed          16,633       0    +255.5    +45.0    +715.8    +37.5
    qld_ctxmem  2f2e486  Detailed route  -            -    -         -        -         -
    qld_perm    4da5fa0  Passed          10,888       0    +976.5    +0.5     +1276.6   +12.1
    qld_seq     afaaa2a  Passed          11,257       0    +360.1    +41.2    +633.6    +28.3
@@ -314,10 +317,11 @@ synthesis of section 3.1 and were stopped for memory, and their rows give the
 step they reached. qld_sched went through global route with 30 hold buffers
 and +18.3 ps setup and +30.3 ps hold slack at WC on global-route parasitics,
 and was stopped at the start of detailed route so that the synthesis kept
-its memory. Its run on a9d658f, on three cores beside a synthesis and .ci/run,
-passed with 5,813 violations after the first pass of detailed route and 485
-after the second, and its worst setup path at WC runs from pass_result_i to
-the iteration-cap flags of qld_sched (+61.9 ps). qld_ctxmem went through global route with 618 hold buffers and
+its memory. Its run on 6e5b159, on four cores beside make coverage, the
+target runs and .ci/run, passed, and its worst setup path at WC runs from
+pass_result_i to the context table of qld_sched (+110.2 ps). The run of
+qld_intake on f271c83 ran beside it, and its worst setup path at WC runs from
+paddr_i to the code-table write data (+255.5 ps). qld_ctxmem went through global route with 618 hold buffers and
 the same +548.9 ps setup and +30.3 ps hold slack as on 040c81e, and its
 detailed route ran for 1 h 54 min. It left 3,895 violations after the first
 pass of detailed route and 430 after the second, and was stopped in the third
@@ -341,9 +345,10 @@ and from the log of the running step.
    qld_sched   19,280  none    1 h 54 min        6.7 GB
    qld_sched   24,943  none    Stopped at 1 h 2  1.0 GB so far
                                min
-   qld_sched   24,943  none    1 h 20 min        8.7 GB
+   qld_sched   25,093  none    42 min            8.9 GB
    qld_intake  13,181  none    34 min            5.3 GB
    qld_intake  13,747  none    38 min            5.8 GB
+   qld_intake  13,569  none    32 min            5.6 GB
    qld_ctxmem  21,043  21      Stopped at 2 h    9.1 GB so far
                                42 min
    qld_perm     8,041  none    42 min            3.8 GB

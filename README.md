@@ -215,7 +215,7 @@ seed and at three further seeds.
 | Layout build synthesis at 450 MHz, before placement | 190,407 cells, 30,646 flops, 60 macros, worst WC setup slack +461.0 ps | no negative slack | make synth-layout |
 | Gate-level top-level test, layout build netlist in Icarus | seven hard and soft jobs equal to the model in every output beat and status field, 964 cycles, every control output known | one top-level test passes | make gls-top |
 | Gate-level reset from X, layout build netlist in Icarus | every control output known for 2,000 cycles | every control output known | make gls |
-| Unit layouts at the layout build | qld_sched (+61.9 ps setup at WC, +28.2 ps hold at BC), qld_vnu (+418.2 ps, +28.4 ps), qld_seq (+360.1 ps, +28.3 ps, with its code tables in 18 fakeram7_128x64) and qld_intake (+297.7 ps, +36.2 ps) pass on the present RTL, as do qld_perm, qld_out and qld_llrmap, whose RTL has not changed since their runs. On the present RTL qld_ctxmem reached detailed route (430 violations left after its second pass) and qld_cnu at MAX_ROWS 4 global route (+288.0 ps setup), each stopped for memory after three attempts (missed, known issue 19) | every net routed, no router DRC violation, no negative slack at WC and BC | make pnr-UNIT (doc/synthesis.rst, section 3.3) |
+| Unit layouts at the layout build | qld_sched (+110.2 ps setup at WC, +26.2 ps hold at BC), qld_vnu (+418.2 ps, +28.4 ps), qld_seq (+360.1 ps, +28.3 ps, with its code tables in 18 fakeram7_128x64) and qld_intake (+255.5 ps, +37.5 ps) pass on the present RTL, as do qld_perm, qld_out and qld_llrmap, whose RTL has not changed since their runs. On the present RTL qld_ctxmem reached detailed route (430 violations left after its second pass) and qld_cnu at MAX_ROWS 4 global route (+288.0 ps setup), each stopped for memory after three attempts (missed, known issue 19) | every net routed, no router DRC violation, no negative slack at WC and BC | make pnr-UNIT (doc/synthesis.rst, section 3.3) |
 
 make pnr lays out the block unit by unit at the layout build (Z = 16, two
 contexts, MAX_ROWS = 8), because the whole block is about 190,000 cells at
