@@ -808,9 +808,10 @@ loading, ready or decoding there. A queue whose job has ended, or whose packet i
 sent, therefore holds none.
 
 1. Overdue. A bulk queue whose pass-over count (below) has reached 64.
-2. Record only. Heads that complete as ABORTED without a load, which are the
-   heads with a reason: every head of an aborted queue and every bad
-   descriptor, whether its queue is enabled or not.
+2. Record only. Bulk heads that complete as ABORTED without a load, which
+   are the heads with a reason: every head of an aborted queue and every bad
+   descriptor, whether its queue is enabled or not. Such heads of a
+   latency-class queue are admitted by the latency-class rules above.
 3. Entitled. A backlogged bulk queue is eligible when B x W >= Wb, where W
    is its weight, so its weight share of the bulk contexts is at least one
    whole context. The eligible queues are ranked by weight, heaviest

@@ -174,10 +174,8 @@ names the make target that measured it.
    29   The class of a job whose queue changes class is   Section 8.1 and SCHED_STATUS speak of a context that holds a
         not stated                                        latency-class job, and section 8.2 gives priority to a context of
                                                           a latency-class queue. The specification does not say whether a
-                                                          class change of the queue applies to a job already admitted, nor
-                                                          whether record-only heads of a latency-class queue follow the
-                                                          latency rules or the record-only tier. Found by reasoning in the
-                                                          design review of the admission order
+                                                          class change of the queue applies to a job already admitted.
+                                                          Found by reasoning in the design review of the admission order
    30   The wait bounds are counted in admissions         Section 8.1 bounds a wait by the admissions of other queues. A
                                                           bound in cycles follows from the iteration caps, the code sizes
                                                           and the output stream, which can hold a DONE context for ever,
