@@ -182,17 +182,17 @@ specification and the pass-level model.
         every job end, and the weight-1 queue is
         admitted only through the overdue tier
         (model: -100%, 149,609 cycles)
-   31   Reserve set, a latency SOFT3 job holds the      Medium    None. The latency bound is stated for the       Known issues, item 27
+   31   Reserve set, a latency SOFT3 job holds the      Medium    None. The latency bound is stated for the       Known issues, item 26
         reserved context while bulk heads wait. A                 reserve in effect, and the round-robin bound
         hard latency job of another queue accepted                of section 8.1 holds
         100 cycles later waits about 10,000 cycles,
         and records of aborted latency queues also
         take the reserved context in turn
-   32   64 record-only admissions pass over a running   Low       None. The bound of section 8.1 still holds      Known issues, item 28
+   32   64 record-only admissions pass over a running   Low       None. The bound of section 8.1 still holds      Known issues, item 27
         queue and a waiting one alike. Both become
         overdue, and round-robin can give the running
         queue a second context first
-   33   Firmware clears the latency bit of a queue      Low       None. The specification does not say whether    Known issues, item 29
+   33   Firmware clears the latency bit of a queue      Low       None. The specification does not say whether    Known issues, item 28
         whose job holds the reserved context:                     a job keeps the class of its admission
         SCHED_STATUS and priority read the class two
         ways
@@ -294,8 +294,8 @@ are given in section 2 of the known issues.
         make test and up to 43.4% over four seeds, because one bulk context is left (known issues, item
         1). make share-model gives 23.9% to 29.4% for the case, against -100% before the fix.
         unit-sched passed with the directed case, which fails on the earlier qld_admit
-   31   Not fixed (known issues, item 27)
-   32   Not fixed (known issues, item 28)
-   33   Not fixed (known issues, item 29)
+   31   Not fixed (known issues, item 26)
+   32   Not fixed (known issues, item 27)
+   33   Not fixed (known issues, item 28)
    34   Not fixed (known issues, item 7)
    ===  ================================================================================================

@@ -149,11 +149,7 @@ names the make target that measured it.
                                                           of a context from the slang syntax tree and the netlist, writes
                                                           the make pnr summary and prints the paths to and from the named
                                                           scheduler registers, each with its own checks
-   26   CI takes about 39 minutes on two cores            The requirements aim at half an hour for CI. bash .ci/run took
-                                                          2,346 s pinned to two cores, most of it in the harness builds and
-                                                          the tests of make test (verification plan, section 6.4), and make
-                                                          coverage is not part of it (item 22)
-   27   The latency bound does not say when a job         The interface specification (section 8.5) counts the bound from
+   26   The latency bound does not say when a job         The interface specification (section 8.5) counts the bound from
         queued behind another latency job starts          acceptance for any job accepted while SCHED_STATUS bit 0 reads 1,
                                                           which includes a job accepted while another latency job holds
                                                           the reserved context and cannot start. top-z64c3-latency-loop
@@ -164,28 +160,28 @@ names the make target that measured it.
                                                           (section 8.1), so a job accepted while up to NUM_QUEUES - 1 such
                                                           heads wait, or while records of aborted latency queues take the
                                                           reserved context, is not held to the bound by any test
-   28   An overdue queue may take a second context        Pass-overs are counted while a queue has a head waiting, also
+   27   An overdue queue may take a second context        Pass-overs are counted while a queue has a head waiting, also
                                                           while it holds a context, and the overdue tier is round-robin
                                                           with no preference for queues that hold none. After a run of 64
                                                           record-only admissions a queue that is running can be admitted
                                                           ahead of one that has waited with no context. The bound of
                                                           section 8.1 still holds. Found by reasoning in the design review
                                                           of the admission order and not run
-   29   The class of a job whose queue changes class is   Section 8.1 and SCHED_STATUS speak of a context that holds a
+   28   The class of a job whose queue changes class is   Section 8.1 and SCHED_STATUS speak of a context that holds a
         not stated                                        latency-class job, and section 8.2 gives priority to a context of
                                                           a latency-class queue. The specification does not say whether a
                                                           class change of the queue applies to a job already admitted.
                                                           Found by reasoning in the design review of the admission order
-   30   The wait bounds are counted in admissions         Section 8.1 bounds a wait by the admissions of other queues. A
+   29   The wait bounds are counted in admissions         Section 8.1 bounds a wait by the admissions of other queues. A
                                                           bound in cycles follows from the iteration caps, the code sizes
                                                           and the output stream, which can hold a DONE context for ever,
                                                           and is not stated
-   31   The credit-limit case of the admission bound is   A weight-1 queue beside three weight-4 queues with a credit limit
+   30   The credit-limit case of the admission bound is   A weight-1 queue beside three weight-4 queues with a credit limit
         not a regression test at the top level            of 0 was admitted at Z = 64 on the tree before the bounded
                                                           admission order too, so top-wait-credit passes there. The qld_admit
                                                           testbench holds the case (every waiting queue at the limit) and
                                                           fails on the earlier qld_admit
-   32   qld_sched has little setup margin at full size    The paths from pass_result_i to at_cap_q and code_busy_o, whose
+   31   qld_sched has little setup margin at full size    The paths from pass_result_i to at_cap_q and code_busy_o, whose
                                                           port budget takes 30% of the period, have +37.2 ps at WC before
                                                           placement (make synth-sched). Their logic did not change, but the
                                                           mapping of the rest of the module moves them by about 100 ps, and

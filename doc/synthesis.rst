@@ -606,7 +606,7 @@ tiers add about 18,000 cells and 2,000 flops to qld_sched, and the bounded
 admission order about 1,600 cells and 600 flops. The paths from pass_result_i
 to the pass decision are the same logic in the last three rows and moved from
 +72.1 ps to -76.9 ps and +37.2 ps with the mapping of the rest of the module
-(known issues, item 32). The run of 6e5b159 took 6 minutes and 740 MB.
+(known issues, item 31). The run of 6e5b159 took 6 minutes and 740 MB.
 
 Table 12 gives the worst setup path at WC into and out of the named registers
 of qld_sched in the run of 2f2e486, as make synth-sched reports them. The

@@ -916,6 +916,19 @@ seconds: make -j2 lint elab 69 s, make test 1,682 s (78 passed and the same 4
 known failures), make -k -j2 mutants-ci 679 s (21 rows killed, 7 proofs from
 the record) and make -k -j2 formal-ci 104 s.
 
+The latest run was made the same way on a fresh clone of commit 8b1d4b7,
+whose RTL is the present one and which holds the admission wait tests,
+top-share-latency-open and the proof record of the present tree, with an
+empty HOME and an empty compiler cache, with the other six cores of the
+machine nearly idle. It passed in 1,248 s: make -j2 lint elab 32 s,
+make test 819 s (87 passed and the 5 known failures of
+dv/tests/known_failures.txt, each within its listed figure), make -k -j2
+mutants-ci 352 s (22 rows killed, 9 proofs from the record, printed by make
+mutants-counts) and make -k -j2 formal-ci 45 s. A run on commit 0cf0c73,
+whose proof record was stale after the change of qld_pkg, took 1,810 s,
+because make mutants-ci proved eight rows again (903 s), while make coverage
+and a unit layout ran on the other cores. Their CPU time was not measured.
+
 A run was made the same way on commit d9e22df, in which make
 mutants-ci covers all 31 rows of the mutant table and make test holds
 top-z64c3-latency-loop, while a full-size synthesis and a unit layout ran on

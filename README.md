@@ -208,9 +208,9 @@ seed and at three further seeds.
 | Formal proofs at small sizes | qld_queues, qld_out, qld_ctxmem and qld_share (credit with limits, grace and forgiven debt) proved by k-induction, qld_sched bounded at 24 cycles (123 s on the present RTL), the carry-save credit totals bounded at 7 cycles, every cover reached and every broken copy caught | every task decided | make formal, make formal-ci (doc/verification.rst, section 5) |
 | Code coverage per unit, CI test list | 100% of lines and of branches in every unit, with 6 excluded ranges and lines, each with its reason, and every functional cover point hit, on the present RTL | 90% of lines and of branches in every unit | make coverage (doc/verification.rst, section 6) |
 | Mutants, 31 one-line RTL faults (30 drawn and one that came back on its moved line) | 22 killed, 9 proved equivalent by eqy, none waived or surviving | every row killed or proved equivalent, at most two waived | make mutants-ci, make mutants-counts (doc/mutants.rst) |
-| CI run on a fresh clone | passed on a fresh clone with an empty HOME, pinned to two cores of a shared machine, in 2,346 s: make lint elab 68 s, make test 1,585 s (79 tests passed, 4 known failures), make mutants-ci 603 s (22 rows killed, 9 proofs from the record, all 31 rows counted by make mutants-counts), make formal-ci 90 s | under an hour on two cores, and the requirements' aim of half an hour (missed, known issue 26) | bash .ci/run (doc/verification.rst, section 6.4) |
+| CI run on a fresh clone | passed on a fresh clone of commit 8b1d4b7 with an empty HOME and an empty compiler cache, pinned to two cores of a shared machine, in 1,248 s: make lint elab 32 s, make test 819 s (87 tests passed, 5 known failures), make mutants-ci 352 s (22 rows killed, 9 proofs from the record, all 31 rows counted by make mutants-counts), make formal-ci 45 s | under an hour on two cores, and the requirements' aim of half an hour | bash .ci/run (doc/verification.rst, section 6.4) |
 | Full-size synthesis at 450 MHz, before placement, tree before the scheduler rework | 3,087,145 cells, 376,703 flops, 374 macros, worst WC setup slack +455.8 ps. Four runs on the present RTL ended in ABC, the last when ABC ran out of memory on qld_cnu (known issue 13) | no negative slack | make synth (doc/synthesis.rst, section 3.1) |
-| qld_sched alone at the default build, before placement | 73,063 cells, 8,374 flops, worst WC setup slack +37.2 ps (pass_result_i to at_cap_q). A run on an earlier tree of the bounded admission order missed by 76.9 ps on the same paths (known issue 32) | no negative slack | make synth-sched (doc/synthesis.rst, section 3.5) |
+| qld_sched alone at the default build, before placement | 73,063 cells, 8,374 flops, worst WC setup slack +37.2 ps (pass_result_i to at_cap_q). A run on an earlier tree of the bounded admission order missed by 76.9 ps on the same paths (known issue 31) | no negative slack | make synth-sched (doc/synthesis.rst, section 3.5) |
 | RAM per context, tree before the scheduler rework | 472,064 logical bits, 720,896 in macros | about 455 Kbit | make synth |
 | Layout build synthesis at 450 MHz, before placement | 190,407 cells, 30,646 flops, 60 macros, worst WC setup slack +461.0 ps | no negative slack | make synth-layout |
 | Gate-level top-level test, layout build netlist in Icarus | seven hard and soft jobs equal to the model in every output beat and status field, 964 cycles, every control output known | one top-level test passes | make gls-top |
