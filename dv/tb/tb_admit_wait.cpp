@@ -4,7 +4,6 @@
 
 #include <algorithm>
 #include <cstdio>
-#include <cstdlib>
 #include <sstream>
 
 #include "tb_bench.h"
@@ -28,13 +27,6 @@ constexpr uint64_t ABORT_AFTER_DISABLE = 5;
 // the output never held
 constexpr uint64_t RECORD_LAG = 64;
 
-bool to_number(const std::string& text, long long& value) {
-  if (text.empty()) return false;
-  char* end = nullptr;
-  value     = std::strtoll(text.c_str(), &end, 0);
-  return *end == '\0';
-}
-
 }  // namespace
 
 // -----------------------------------------------------------------------------
@@ -51,8 +43,8 @@ bool admit_option(const std::string& name, const std::string& value, Options& op
   if (name == "--hold") {
     const size_t colon = value.find(':');
     long long queue    = 0;
-    ok = colon != std::string::npos && to_number(value.substr(0, colon), queue) &&
-         to_number(value.substr(colon + 1), number) && queue >= 0 && queue < MAX_QUEUES &&
+    ok = colon != std::string::npos && to_long(value.substr(0, colon), queue) &&
+         to_long(value.substr(colon + 1), number) && queue >= 0 && queue < MAX_QUEUES &&
          number >= 1 && number <= 100000000;
     if (ok) options.hold[queue] = static_cast<uint64_t>(number);
   } else if (name == "--keep-waiting") {
@@ -60,21 +52,21 @@ bool admit_option(const std::string& name, const std::string& value, Options& op
     std::stringstream stream(value);
     std::string item;
     while (ok && std::getline(stream, item, ',')) {
-      ok = to_number(item, number) && number >= 0 && number <= QUEUE_DEPTH;
+      ok = to_long(item, number) && number >= 0 && number <= QUEUE_DEPTH;
       options.keep_waiting.push_back(static_cast<int>(number));
     }
     ok = ok && !options.keep_waiting.empty();
   } else if (name == "--wait-abort") {
     const size_t colon = value.find(':');
-    ok = to_number(value.substr(0, colon), number) && number >= 0 && number < MAX_QUEUES &&
+    ok = to_long(value.substr(0, colon), number) && number >= 0 && number < MAX_QUEUES &&
          (colon == std::string::npos || value.substr(colon + 1) == "disable");
     options.wait_abort   = static_cast<int>(number);
     options.wait_disable = colon != std::string::npos;
   } else if (name == "--wait-disabled") {
-    ok = to_number(value, number) && number >= 0 && number < MAX_QUEUES;
+    ok = to_long(value, number) && number >= 0 && number < MAX_QUEUES;
     options.wait_disabled = static_cast<int>(number);
   } else if (name == "--bucket-refills") {
-    ok = to_number(value, number) && number >= 1 && number <= 100;
+    ok = to_long(value, number) && number >= 1 && number <= 100;
     options.bucket_refills = static_cast<int>(number);
   } else {
     return false;

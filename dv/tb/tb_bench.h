@@ -278,6 +278,7 @@ struct Options {
 
 bool parse_options(int argc, char** argv, Options& options, std::string& error);
 void print_usage();
+bool to_long(const std::string& text, long long& value);
 bool admit_flag(const std::string& name, Options& options);
 bool admit_option(const std::string& name, const std::string& value, Options& options, bool& ok);
 bool check_admit_options(const Options& options, std::string& error);

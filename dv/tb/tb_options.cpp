@@ -11,14 +11,14 @@
 
 namespace tb {
 
-namespace {
-
 bool to_long(const std::string& text, long long& value) {
   if (text.empty()) return false;
   char* end = nullptr;
   value     = std::strtoll(text.c_str(), &end, 0);
   return *end == '\0';
 }
+
+namespace {
 
 bool to_double(const std::string& text, double& value) {
   if (text.empty()) return false;
