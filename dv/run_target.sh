@@ -10,28 +10,47 @@ read -ra seeds <<< "$2"
 shift 2
 known_file=dv/tests/known_misses.txt
 log_dir=${OBJ:-obj}/target_logs
+parallel=${TARGET_JOBS:-1}
 mkdir -p "$log_dir"
 
 # A scenario without a seed list runs once on the seed of its own options
 (( ${#seeds[@]} )) || seeds=("")
+
+log_of() {
+  if [[ -n $1 ]]; then
+    echo "$log_dir/$name.seed$1.log"
+  else
+    echo "$log_dir/$name.run.log"
+  fi
+}
+
+# Seeds run TARGET_JOBS at a time, each with its exit status beside its log
+for seed in "${seeds[@]}"; do
+  log=$(log_of "$seed")
+  rm -f "$log.exit"
+  while (( $(jobs -rp | wc -l) >= parallel )); do
+    wait -n
+  done
+  { "$@" ${seed:+--seed "$seed"} > "$log" 2>&1; echo $? > "$log.exit"; } &
+done
+wait
 
 summary=()
 failed=0
 missed=0
 for seed in "${seeds[@]}"; do
   run="$name${seed:+ seed $seed}"
-  log=$log_dir/$name.run.log
-  [[ -n $seed ]] && log=$log_dir/$name.seed$seed.log
-
-  "$@" ${seed:+--seed "$seed"} | tee "$log"
-  status=$?
+  log=$(log_of "$seed")
+  cat "$log"
+  status=none
+  [[ -s $log.exit ]] && read -r status < "$log.exit"
 
   # Exit status 2 means that targets were missed and every other check passed
   targets=$(grep '^target ' "$log")
   verdict=
-  if [[ $status -eq 0 ]]; then
+  if [[ $status == 0 ]]; then
     line="PASS   $run"
-  elif [[ $status -ne 2 ]]; then
+  elif [[ $status != 2 ]]; then
     line="FAIL   $run: harness exit status $status, log $log"
     failed=1
   elif verdict=$(awk -F'|' -v test="$name" -f dv/check_misses.awk "$known_file" "$log"); then

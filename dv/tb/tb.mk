@@ -363,15 +363,24 @@ TARGET_ARGS_util-output := --code r889.qct --queues 2 --queue-jobs 1,4 --queue-r
                            --queue-cap 60,20 --bp 0.9 --bp-burst 2000 --perf --name beside-output \
                            --seed 109
 
-# Fair share, the team's run in full with the reserve cleared. A weight-1
-# queue is owed 3.9 passes a window and one pass is 26% of its share, so it
-# misses by arithmetic. The lighter queues are reported, and the weight-4 and
+# Fair share, the team's run in full with the reserve cleared. The weight-1
+# queues miss by arithmetic, so they are reported, and the weight-4 and
 # weight-8 queues are asserted.
 TARGET_NAMES += share-team
 TARGET_BIN_share-team   := $(OBJ)/qld_sim
 TARGET_ARGS_share-team  := --code r889.qct --sense hard --rber 4e-3 --queues 16 --weights 8,8,4,4,1x12 \
                            --frames 400 --reserve 0 --share-window 20000 \
                            --share-min-weight 4 --name team
+
+# The team's weights with every queue kept backlogged. The job counts follow
+# the weights, so all sixteen queues keep descriptors waiting for most of the
+# run, where the 25 frames a queue of make target-share-team leave the heavier
+# queues empty first.
+TARGET_NAMES += share-team-backlog
+TARGET_BIN_share-team-backlog  := $(OBJ)/qld_sim
+TARGET_ARGS_share-team-backlog := --code r889.qct --sense hard --rber 4e-3 --queues 16 \
+                                  --weights 8,8,4,4,1x12 --queue-jobs 56,56,28,28,6x12 --reserve 0 \
+                                  --share-window 20000 --share-min-weight 4 --name team-backlog
 
 # Fewer backlogged queues than bulk contexts: 3:1 and 1:1
 TARGET_NAMES += share-two
@@ -462,6 +471,14 @@ TARGET_ARGS_share-latency-stream := --code r889.qct --rber 4e-3 --queues 4 --wei
                                     --latency-queues 3 --queue-jobs 128,64,32,40 --reserve 1 \
                                     --bucket-rate 32 --bucket-depth 288 --share-window 20000 \
                                     --share-classes bulk --name latency-stream
+
+# The same with BUCKET_DEPTH of one pass
+TARGET_NAMES += share-latency-shallow
+TARGET_BIN_share-latency-shallow  := $(OBJ)/qld_sim
+TARGET_ARGS_share-latency-shallow := --code r889.qct --rber 4e-3 --queues 4 --weights 4,2,1,2 \
+                                     --latency-queues 3 --queue-jobs 128,64,32,40 --reserve 1 \
+                                     --bucket-rate 32 --bucket-depth 144 --share-window 20000 \
+                                     --share-classes bulk --name latency-shallow
 
 # Queue 1 made latency class and back, and the latency queue 4 made bulk,
 # each while the queue holds jobs. Windows with a change are not measured.
@@ -610,10 +627,9 @@ TOP_ARGS_share-binary-reserve := --code r889_z64.qct --rber 4e-3 --queues 5 --we
                                  --share-window 20000 --assert-targets --name ci-binary-reserve \
                                  --seed 139
 
-# The team's weights with the reserve cleared. A weight-1 queue is owed 3.9
-# passes a window and one pass is 26% of its share, so it misses by
-# arithmetic. The lighter queues are reported, and the weight-4 and weight-8
-# queues are asserted.
+# The team's weights with the reserve cleared. The weight-1 queues miss by
+# arithmetic, so they are reported, and the weight-4 and weight-8 queues are
+# asserted.
 TOP_NAMES    += share-team
 TOP_BIN_share-team   := $(TB_SIM_Z64C4)
 TOP_ARGS_share-team  := --code r889_z64.qct --sense hard --rber 4e-3 --queues 16 \
@@ -842,28 +858,35 @@ TOP_ARGS_latency-interleave-soft := --code r889_z64.qct --queues 3 --latency-que
                                     --bucket-depth 4096 --perf --assert-targets \
                                     --name interleave-soft --seed 167
 
-# Frame seeds of the fair-share scenarios, each run in turn and each held to
-# the figure of dv/tests/known_misses.txt. The other scenarios carry their
-# seed in their options.
-TARGET_SEEDS_share-team            := 7 1007 2007 3007
-TARGET_SEEDS_share-two             := 113 1113 2113 3113
-TARGET_SEEDS_share-even            := 113 1113 2113 3113
-TARGET_SEEDS_share-four            := 149 1149 2149 3149
-TARGET_SEEDS_share-binary          := 151 1151 2151 3151
-TARGET_SEEDS_share-four-open       := 149 1149 2149 3149
-TARGET_SEEDS_share-binary-open     := 151 1151 2151 3151
-TARGET_SEEDS_share-binary-c3       := 151 1151 2151 3151
-TARGET_SEEDS_share-team-flat       := 7 1007 2007 3007
-TARGET_SEEDS_share-closed          := 113 1113 2113 3113
-TARGET_SEEDS_share-short           := 149 1149 2149 3149
-TARGET_SEEDS_share-soft            := 131 1131 2131 3131
-TARGET_SEEDS_share-latency-stream  := 233 1233 2233 3233
-TARGET_SEEDS_share-class-change    := 239 1239 2239 3239
+# Frame seeds of the fair-share scenarios. Each runs TARGET_SEEDS seeds, the
+# first one given and then steps of 1,000, TARGET_JOBS at a time, and each seed
+# is held to the figure of dv/tests/known_misses.txt. The other scenarios carry
+# their seed in their options.
+TARGET_SEEDS ?= 4
+TARGET_JOBS ?= 1
+share_seeds  = $(shell seq $(1) 1000 $$(( $(1) + 1000 * ($(TARGET_SEEDS) - 1) )))
+
+TARGET_SEEDS_share-team            := $(call share_seeds,7)
+TARGET_SEEDS_share-team-backlog    := $(call share_seeds,7)
+TARGET_SEEDS_share-two             := $(call share_seeds,113)
+TARGET_SEEDS_share-even            := $(call share_seeds,113)
+TARGET_SEEDS_share-four            := $(call share_seeds,149)
+TARGET_SEEDS_share-binary          := $(call share_seeds,151)
+TARGET_SEEDS_share-four-open       := $(call share_seeds,149)
+TARGET_SEEDS_share-binary-open     := $(call share_seeds,151)
+TARGET_SEEDS_share-binary-c3       := $(call share_seeds,151)
+TARGET_SEEDS_share-team-flat       := $(call share_seeds,7)
+TARGET_SEEDS_share-closed          := $(call share_seeds,113)
+TARGET_SEEDS_share-short           := $(call share_seeds,149)
+TARGET_SEEDS_share-soft            := $(call share_seeds,131)
+TARGET_SEEDS_share-latency-stream  := $(call share_seeds,233)
+TARGET_SEEDS_share-latency-shallow := $(call share_seeds,233)
+TARGET_SEEDS_share-class-change    := $(call share_seeds,239)
 
 define target_rule
 .PHONY: target-$(1)
 target-$(1): $$(TARGET_BIN_$(1))
-	OBJ=$(OBJ) bash dv/run_target.sh target-$(1) '$$(TARGET_SEEDS_$(1))' $$(TARGET_BIN_$(1)) \
+	OBJ=$(OBJ) TARGET_JOBS=$(TARGET_JOBS) bash dv/run_target.sh target-$(1) '$$(TARGET_SEEDS_$(1))' $$(TARGET_BIN_$(1)) \
 	  $$(TARGET_ARGS_$(1)) --assert-targets +verilator+rand+reset+2
 endef
 
@@ -878,12 +901,14 @@ target-latency: $(addprefix target-,$(filter latency-%,$(TARGET_NAMES)))
 TARGET_TESTS += target-util target-share target-latency
 
 # The harness status is written beside the make test log, because make returns
-# 2 for any failed recipe and a known miss must be told from a functional error
+# 2 for any failed recipe and a known miss must be told from a functional error.
+# SEED replaces the seed of the test's options, for runs outside make test.
 define top_rule
 .PHONY: top-$(1)
 top-$(1): $$(TOP_BIN_$(1))
 	@mkdir -p $(OBJ)/test_logs
-	$$(TOP_BIN_$(1)) $$(TOP_ARGS_$(1)) +verilator+rand+reset+2 $$(call cover_file,top-$(1)); \
+	$$(TOP_BIN_$(1)) $$(TOP_ARGS_$(1)) $(if $(SEED),--seed $(SEED)) +verilator+rand+reset+2 \
+	  $$(call cover_file,top-$(1)); \
 	  status=$$$$?; echo $$$$status > $(OBJ)/test_logs/top-$(1).exit; exit $$$$status
 endef
 
