@@ -465,20 +465,18 @@ TARGET_ARGS_share-soft      := --code r889.qct --queues 5 --weights 4,2,1,1,1 --
 # three bulk contexts. Its slots in every window must stay within the
 # bucket's refill, depth and one job of debt, and the bulk queues are
 # measured for share among themselves.
+LATENCY_STREAM_ARGS := --code r889.qct --rber 4e-3 --queues 4 --weights 4,2,1,2 --latency-queues 3 \
+                       --queue-jobs 128,64,32,40 --reserve 1 --bucket-rate 32 --share-window 20000 \
+                       --share-classes bulk
+
 TARGET_NAMES += share-latency-stream
 TARGET_BIN_share-latency-stream  := $(OBJ)/qld_sim
-TARGET_ARGS_share-latency-stream := --code r889.qct --rber 4e-3 --queues 4 --weights 4,2,1,2 \
-                                    --latency-queues 3 --queue-jobs 128,64,32,40 --reserve 1 \
-                                    --bucket-rate 32 --bucket-depth 288 --share-window 20000 \
-                                    --share-classes bulk --name latency-stream
+TARGET_ARGS_share-latency-stream := $(LATENCY_STREAM_ARGS) --bucket-depth 288 --name latency-stream
 
 # The same with BUCKET_DEPTH of one pass
 TARGET_NAMES += share-latency-shallow
 TARGET_BIN_share-latency-shallow  := $(OBJ)/qld_sim
-TARGET_ARGS_share-latency-shallow := --code r889.qct --rber 4e-3 --queues 4 --weights 4,2,1,2 \
-                                     --latency-queues 3 --queue-jobs 128,64,32,40 --reserve 1 \
-                                     --bucket-rate 32 --bucket-depth 144 --share-window 20000 \
-                                     --share-classes bulk --name latency-shallow
+TARGET_ARGS_share-latency-shallow := $(LATENCY_STREAM_ARGS) --bucket-depth 144 --name latency-shallow
 
 # Queue 1 made latency class and back, and the latency queue 4 made bulk,
 # each while the queue holds jobs. Windows with a change are not measured.
