@@ -203,15 +203,10 @@ specification and the pass-level model.
         9,620 (model)
    ===  ==============================================  ========  ==============================================  ========================================
 
-Table 2 gives the result of each row as last measured. A result marked make
-test comes from the run of .ci/run on a fresh clone of commit 8a15861, in
-which 78 tests passed and the four tests listed as known failures failed. That
-commit holds the RTL of 0dcc748, which registers BUCKET_RATE and BUCKET_DEPTH
-in qld_share. On that RTL every make target-latency-, target-util- and
-target-share- target was run again and gave the figures of Table 2 unchanged,
-the team's run included (400 CORRECTED, 556,648 cycles). Row 30 was run on
-the present RTL. The share figures of the present RTL over four frame seeds
-are given in section 2 of the known issues.
+Table 2 gives the result of each row. A result marked make test is that of
+the CI test list of the README, and a row that gives a figure of an earlier RTL
+says so. The fair-share figures are given in section 2 of the known issues,
+and the other measured figures in the README.
 
 .. table:: Table 2. Results of the tests and runs
 
@@ -226,12 +221,11 @@ are given in section 2 of the known issues.
    6    Met. make target-latency-hard and target-latency-soft 1,698 cycles at 8 iterations against
         1,840, top-z64c3-latency-soft 1,540 at 7 against 1,680 (asserted). top-latency passed (make
         test)
-   7    Missed by arithmetic. The weight-1 queues of make target-share-team are off by 115.8% to 170.5%
-        (known issues, item 2). top-share-team fails on its weight-4 queues (32.3%), a known failure
-        (row 25)
-   8    Met. One context alone issues 91.7% (make target-util-one, budget 91.1%), two or more 95.4% to
-        100% (make target-util), and at least 92.0% in every window of every share scenario. top-util
-        and top-latency-interleave-soft passed (make test)
+   7    Missed by arithmetic. The weight-1 queues of make target-share-team and
+        target-share-team-backlog are reported only (known issues, item 2). The weight-4 and weight-8
+        queues miss too (row 25)
+   8    Met in every run. make target-util, target-util-one, every make target-share scenario, top-util
+        and top-latency-interleave-soft (make test). The README gives the figures
    9    make synth on the tree before the scheduler rework: 472,064 logical and 720,896 macro bits per
         context
    10   make pnr-UNIT at the layout build (Z = 16, MAX_ROWS = 8): qld_vnu and qld_seq pass on RTL equal
@@ -264,36 +258,34 @@ are given in section 2 of the known issues.
         1,532 at 7 against 1,680, with the status bit seen to rise and no bulk admission to the highest
         context after the set
    21   The rule was replaced by the admission tiers of rows 25 and 26. Every job of the team's run
-        completes, and the longest wait for a context is 65,629 cycles (make target-share-team). 4:2:1:1
-        on three bulk contexts misses, 27.5% (make target-share-four, known issues, item 1).
-        top-share-team (32.3%) and top-share-four-reserve (17.8%) are known failures
-   22   Superseded by credit per issued slot (row 25). Missed. make target-share-four 27.5%,
-        top-share-four-reserve 17.8% (known issues, item 1)
-   23   Missed. The weight-1 queues of make target-share-four are off by 27.5% and 27.2% (known issues,
-        item 1). top-share-four-reserve 17.8%, a known failure
+        completes (make target-share-team). 4:2:1:1 on three bulk contexts misses (make
+        target-share-four and top-share-four-reserve, known issues, item 1)
+   22   Superseded by credit per issued slot (row 25). Missed (make target-share-four and
+        top-share-four-reserve, known issues, item 1)
+   23   Missed. The weight-1 queues of make target-share-four take turns on one context by whole jobs
+        (known issues, item 1)
    24   Met. make target-latency-hard-shallow and target-latency-soft-shallow 1,698 cycles at 8
         iterations against 1,840, top-latency-shallow 1,214 at 5 against 1,360. A latency queue kept
-        backlogged beside bulk queues stays within the bucket's allowance in every window (make
-        target-share-latency-stream, worst 4,464 slots against 5,812), and the bulk queues share within
-        10% at Z = 64 (top-share-latency-stream 7.7%) and miss by 0.8% at the default build (10.8%,
-        known issues, items 1 and 7)
-   25   Missed. The weight-8 and weight-4 queues are off by up to 39.1% (make target-share-team) and
-        32.3% (top-share-team), and their longest absence from a context after a job end is 4,547 to
-        11,221 cycles (known issues, item 1)
-   26   Every job completes. make target-share-binary-c3 92.4% and top-share-binary-c3 32.7%, make
-        target-share-team-flat 131.2% and top-share-team-flat 124.8%, reported. unit-sched passed
-   27   Met. make target-share-closed 5.2% and top-share-closed 8.5%, with a firmware turnaround of 100
-        cycles (known issues, item 21)
-   28   Met. make target-share-short issues at least 95.2% in every window with no held pass, and
-        top-share-short at least 99.7%. unit-sched holds passes on a 130-slot code of H = 0 and never on
-        one of H = 1
-   29   Reported. make target-share-soft 126.6% and top-share-soft 98.0% (interface specification,
-        section 8.4)
-   30   The weight-1 queue is admitted without the overdue tier. In top-share-latency-open it is passed
-        over at most 4 times, every job matches the model, and its share misses by 10.6% at the seed of
-        make test and up to 43.4% over four seeds, because one bulk context is left (known issues, item
-        1). make share-model gives 23.9% to 29.4% for the case, against -100% before the fix.
-        unit-sched passed with the directed case, which fails on the earlier qld_admit
+        backlogged beside bulk queues stays within the bucket's allowance in every window at
+        BUCKET_DEPTH 288 and 144 (make target-share-latency-stream and target-share-latency-shallow).
+        The bulk queues beside it miss 10% on some seeds (known issues, items 1 and 7)
+   25   Missed. The weight-8 and weight-4 queues miss 10% in make target-share-team,
+        target-share-team-backlog and top-share-team. Section 2 of the known issues gives their errors,
+        longest waits and longest absences (known issues, item 1)
+   26   Every job completes in make target-share-binary-c3, target-share-team-flat,
+        top-share-binary-c3 and top-share-team-flat, whose shares are reported (known issues, section
+        2). unit-sched passed
+   27   Missed on some seeds. make target-share-closed and top-share-closed, with a firmware turnaround
+        of 100 cycles (known issues, items 1 and 21)
+   28   Met. make target-share-short and top-share-short issue at least 90% in every window and hold
+        no pass. unit-sched holds passes on a 130-slot code of H = 0 and never on one of H = 1
+   29   Reported (make target-share-soft and top-share-soft, known issues, section 2, and interface
+        specification, section 8.4)
+   30   The weight-1 queue is admitted without the overdue tier. In top-share-latency-open at its own
+        seed it is passed over at most 4 times and every job matches the model. Its share misses 10%,
+        because one bulk context is left (known issues, item 1 and section 2). make share-model gives
+        23.9% to 29.4% for the case. unit-sched passed with the directed case, which fails on
+        qld_admit without the fix
    31   Not fixed (known issues, item 26)
    32   Not fixed (known issues, item 27)
    33   Not fixed (known issues, item 28)

@@ -13,20 +13,22 @@ names the make target that measured it.
    ===  ================================================  ==================================================================
    #    Item                                              Reason
    ===  ================================================  ==================================================================
-   1    Fair share misses 10% in thirteen scenarios       Where backlogged bulk queues outnumber the bulk contexts, the
+   1    Fair share misses 10% in 17 asserted scenarios    Where backlogged bulk queues outnumber the bulk contexts, the
                                                           lighter queues take turns on a rotating context by whole jobs of 7
                                                           to 12 passes, so a queue can run several passes ahead of or behind
                                                           its share in a window. One pass is 6% of a weight-1 queue's window
                                                           share at 4:2:1:1 and 11% at 8:4:2:1, so both also miss on four
                                                           contexts on some seeds (fair-share model, section 6.1). The closed
-                                                          loop at 3:1 misses on one seed in four (item 21). Table 2 gives
-                                                          each miss over four frame seeds. Each scenario that misses at the
-                                                          seeds its check runs is an entry of dv/tests/known_misses.txt
-                                                          (make target-share-*) or dv/tests/known_failures.txt (top-share-*)
+                                                          loop at 3:1 misses on some seeds (item 21). Table 2 gives the
+                                                          worst error of every queue and how many seeds missed. These are
+                                                          the worst figures seen, not bounds, and other seeds can exceed
+                                                          them. Each scenario that misses at the seeds its check runs is an
+                                                          entry of dv/tests/known_misses.txt (make target-share-*) or
+                                                          dv/tests/known_failures.txt (top-share-*)
    2    Weight-1 queues of the team's run miss 10%        A weight-1 queue of the sixteen is owed 3.9 passes a window, and
-                                                          one pass is 26% of its share. make target-share-team reports these
-                                                          queues (worst 197.7%, queue 6, over its four seeds) and asserts
-                                                          only the weight-4 and weight-8 queues
+                                                          one pass is 26% of its share. make target-share-team and
+                                                          target-share-team-backlog report these queues (Table 2) and
+                                                          assert only the weight-4 and weight-8 queues
    3    Most chased passes are abandoned                  A chase trails the sense stream and reaches the limit of 32
                                                           bubbles on most loads that start with few columns written
                                                           (microarchitecture, section 6.3), so the latency target is met
@@ -50,16 +52,16 @@ names the make target that measured it.
                                                           held, or not held, on a difference that has just changed. This was
                                                           found by reasoning and has not been seen in a run
    7    The per-window latency allowance is loose         The allowance of a window adds one capped latency job to the
-                                                          bucket's refill and depth, so a lasting excess passes it. In
-                                                          top-share-latency-stream the latency queue takes about 1.7 times
-                                                          the bucket rate in every window and meets the allowance, and in
-                                                          make target-share-latency-stream its up to 5,108 slots a window
-                                                          (four seeds) follow its fair share of 2/9 rather than the bucket
-                                                          (verification plan, section 3). With the reserve cleared a latency
+                                                          bucket's refill and depth, so a lasting excess passes it. Once the
+                                                          bucket is empty a backlogged latency queue takes its fair share
+                                                          rather than the bucket's rate. In make target-share-latency-stream
+                                                          the latency queue of weight 2 takes about 4,250 slots a window on
+                                                          average, its share of 2/9, against a refill of 2,500, and stays
+                                                          within the allowance (README). With the reserve cleared a latency
                                                           job without priority is still picked by deficit, so the bucket
                                                           does not cap latency slots either. make share-model gave 9,752
-                                                          slots in a window against an allowance of 9,620 for a
-                                                          backlogged latency queue beside 4:4:4:1 on four contexts
+                                                          slots in a window against an allowance of 9,620 for a backlogged
+                                                          latency queue beside 4:4:4:1 on four contexts
    8    A pass of one slot is followed by one idle cycle  seq_ready_next_o is formed from registers alone, so the pick
                                                           cannot start a pass in the cycle after a one-slot pass
                                                           (microarchitecture, section 2.2). Only a code of one block column
@@ -124,17 +126,17 @@ names the make target that measured it.
                                                           whatever the rules (fair-share model, section 6.1). make
                                                           share-model gives 13% to 21% at 200 cycles. make
                                                           target-share-closed and top-share-closed run 100 cycles and miss
-                                                          on one seed of four each (10.4% and 10.5%, section 2)
+                                                          on some seeds (Table 2)
    22   make coverage runs outside CI                     It took about 10,000 CPU seconds (5,319 s on three cores) when
                                                           its objects were not in the compiler cache, nearly all of it
                                                           compiling instrumented C++, and 1,447 s on a warm cache
                                                           (verification plan, section 6.4)
-   23   Model and RTL differ in four share scenarios      binary-open (make share-model 12.8%, make target-share-binary-open
-                                                          31.8% over four seeds), latency-stream, short and binary-c3
-                                                          (fair-share model, section 7). Two of the gaps come from scenarios that differ
-                                                          between the model and the harness, and the binary-c3 gap at Z = 64
-                                                          and the binary-open gap are not explained beyond one or two passes
-                                                          of the weight-1 queue
+   23   Model and RTL differ in several share scenarios   The model meets 10% in four-open and closed, where the RTL misses
+                                                          on some seeds, and its worst figure in binary and binary-open is
+                                                          less than half that of the default build (fair-share model,
+                                                          section 7). The latency-stream and short scenarios differ between
+                                                          the model and the harness. The other gaps are not explained beyond
+                                                          one or two passes of the weight-1 queue
    24   A latency pass 0 can keep priority it lacked      The pick orders contexts on a bucket level two cycles old, and the
                                                           keep of a pass 0 is set from ctx_urgent_o, one cycle younger, so a
                                                           job picked without priority can keep it and leave the bucket a few
@@ -187,6 +189,26 @@ names the make target that measured it.
                                                           mapping of the rest of the module moves them by about 100 ps, and
                                                           a run on an earlier tree of the bounded admission order missed by
                                                           76.9 ps on 41 endpoints (synthesis results, section 3.5)
+   32   Latency-class slots can pass the window           make target-share-class-change passes on its four default seeds
+        allowance while two queues are latency class      and misses on seed 23239 of 32 (TARGET_SEEDS=32). In window 2,
+                                                          while queues 1 and 4 are both latency class, they take 9,509 slots
+                                                          against the allowance of 9,048. Latency jobs without priority are
+                                                          served by deficit (item 7), so the allowance does not bound their
+                                                          slots. This follows by reasoning, and the run was not traced.
+                                                          dv/check_misses.awk reads figures in percent and in cycles only,
+                                                          so the miss cannot be listed in dv/tests/known_misses.txt, and
+                                                          that run of the target fails
+   33   BUCKET_LEVEL below the floor that the harness     top-share-class-change passes at its own seed and fails on seeds
+        allows after a class change                       33239 and 58239 of 64 (make top-share-class-change SEED=n). At
+                                                          cycle 61,584, about 10,000 cycles after queue 1, the last
+                                                          latency-class queue, is made bulk, BUCKET_LEVEL reads -266 and
+                                                          -70. The harness allows the debt of one capped latency job only
+                                                          while some queue is latency class, so it allows none there. Which
+                                                          slots ran the bucket into that debt was not traced, so it is not
+                                                          known whether the RTL or the harness is at fault, and the
+                                                          specification does not state the class of a job whose queue
+                                                          changes class (item 28). Every job completed bit-exact in both
+                                                          runs
    ===  ================================================  ==================================================================
 
 2. Fair Share
@@ -196,120 +218,137 @@ The share scenarios are measured as section 8.4 of the interface
 specification defines it, with the worst error of each queue over every
 measured window. Credit follows the slots issued, admission works in entitled,
 displaced and key tiers, and queues within their grace time are credited as if
-backlogged (interface specification, sections 8.1 and 8.2). Every make
-target-share-NAME runs four frame seeds, and every one was run on commit
-bd89de8, whose RTL is the present one, with the figures below, the same as
-on commit a90bda6 before the bulk context count of the entitlement changed. The CI tests top-share-NAME were run
-by make test at their own seed and at three further seeds (the CI seed plus
-1,000, 2,000 and 3,000) by their harness command line with the seed changed.
-Each figure below is the worst over the four seeds. The reserve is cleared
-(four bulk contexts) or set (three bulk contexts, with the latency queue idle
-or, in latency-stream, backlogged) as the scenario says.
+backlogged (interface specification, sections 8.1 and 8.2). Each scenario of
+the default build ran on 32 frame seeds (make target-share-NAME
+TARGET_SEEDS=32), and each CI test at Z = 64 on 64 seeds, its own and then
+steps of 1,000 (make top-share-NAME SEED=n). Every job completed bit-exact on
+every seed. Each figure is the worst seen over those seeds, not a bound, and
+other seeds can go past it. The bulk contexts are those that bulk jobs can
+hold. The reserve is set in the scenarios with one bulk context fewer than the
+build has contexts, except top-share-latency-open, where it is cleared and a
+latency job holds one of the two contexts. The latency queue of a scenario
+with the reserve set is idle unless the scenario keeps it backlogged.
 
-These meet the target on every seed: 3:1 (make target-share-two 4.3%,
-top-share-two 3.5%), 1:1 (make target-share-even 2.8%, top-share-even 0.8%),
-4:2:1:1 with the reserve cleared at Z = 64 (top-share-four-open 4.9%), 8:4:2:1
-with the reserve cleared at Z = 64 (top-share-binary-open 10.0%) and the bulk
-queues beside a backlogged latency queue at Z = 64 (top-share-latency-stream
-7.7%). The issue rate with two or more contexts occupied is at least 93.5% in
-every window of every share scenario except the closed loop, where it is at
-least 91.9% (make target-share-closed) and 91.7% (top-share-closed). It is at
-least 94.2% on the 120-slot code of make target-share-short, which never holds
-a pass.
+Table 2 lists every asserted share scenario. A seed counts as missed when any
+asserted queue is outside 10% in any measured window, judged on the unrounded
+figure.
 
-Table 2 lists every asserted scenario with a queue outside 10% on any seed.
+.. table:: Table 2. Worst share error of every asserted scenario
 
-.. table:: Table 2. Queues outside the fair-share target, worst of four seeds
+   ============================  =======  =====  ======  =================================================
+   Scenario                      Build    Bulk   Seeds   Queue (weight): worst error
+                                          ctx    missed
+   ============================  =======  =====  ======  =================================================
+   target-share-two              default  3      0/32    q0 (3): 3.1%, q1 (1): 9.3%
+   target-share-even             default  3      0/32    q0 (1): 3.9%, q1 (1): 3.9%
+   target-share-four             default  3      32/32   q0 (4): 4.9%, q1 (2): 17.0%, q2 (1): 41.7%,
+                                                         q3 (1): 39.7%
+   target-share-binary           default  3      32/32   q0 (8): 5.3%, q1 (4): 33.3%, q2 (2): 42.2%,
+                                                         q3 (1): 94.1%
+   target-share-four-open        default  4      7/32    q0 (4): 4.4%, q1 (2): 6.1%, q2 (1): 15.1%,
+                                                         q3 (1): 15.0%
+   target-share-binary-open      default  4      31/32   q0 (8): 3.4%, q1 (4): 6.3%, q2 (2): 14.6%,
+                                                         q3 (1): 31.8%
+   target-share-team             default  4      32/32   400 frames, 25 a queue, so the queues drain:
+                                                         q0 (8): 33.2%, q1 (8): 33.9%, q2 (4): 51.6%,
+                                                         q3 (4): 52.3%, weight-1 queues 174.1% to
+                                                         201.4% (reported)
+   target-share-team-backlog     default  4      32/32   every queue backlogged: q0 (8): 29.2%, q1 (8):
+                                                         35.6%, q2 (4): 44.9%, q3 (4): 56.6%, weight-1
+                                                         queues 175.3% to 229.4% (reported)
+   target-share-closed           default  4      3/32    q0 (3): 3.8%, q1 (1): 11.5%
+   target-share-latency-stream   default  3      20/32   BUCKET_DEPTH 288, bulk queues: q0 (4): 4.3%,
+                                                         q1 (2): 8.0%, q2 (1): 16.4%
+   target-share-latency-shallow  default  3      18/32   BUCKET_DEPTH 144, bulk queues: q0 (4): 4.4%,
+                                                         q1 (2): 8.1%, q2 (1): 16.1%
+   top-share                     z64c3    2      64/64   q0 (4): 7.3%, q1 (2): 31.0%, q2 (1): 57.0%,
+                                                         q3 (1): 53.1%
+   top-share-two                 z64c3    2      0/64    q0 (3): 1.8%, q1 (1): 5.5%
+   top-share-even                z64c3    2      0/64    q0 (1): 2.1%, q1 (1): 2.1%
+   top-share-four-open           z64c4    4      0/64    q0 (4): 2.0%, q1 (2): 2.4%, q2 (1): 6.9%,
+                                                         q3 (1): 6.9%
+   top-share-binary-open         z64c4    4      24/64   q0 (8): 2.2%, q1 (4): 4.4%, q2 (2): 6.7%,
+                                                         q3 (1): 12.1%
+   top-share-four-reserve        z64c4    3      63/64   q0 (4): 3.3%, q1 (2): 22.6%, q2 (1): 41.4%,
+                                                         q3 (1): 35.6%
+   top-share-binary-reserve      z64c4    3      64/64   q0 (8): 4.2%, q1 (4): 33.7%, q2 (2): 49.5%,
+                                                         q3 (1): 77.9%
+   top-share-team                z64c4    4      64/64   240 frames, 15 a queue, so the queues drain:
+                                                         q0 (8): 36.6%, q1 (8): 24.4%, q2 (4): 47.6%,
+                                                         q3 (4): 45.5%, weight-1 queues 164.6% to
+                                                         217.0% (reported)
+   top-share-closed              z64c4    4      13/64   q0 (3): 4.5%, q1 (1): 13.5%
+   top-share-latency-stream      z64c4    3      1/64    BUCKET_DEPTH 288, bulk queues: q0 (4): 3.5%,
+                                                         q1 (2): 3.8%, q2 (1): 10.9%
+   top-share-latency-open        z64      1      64/64   bulk queues beside a backlogged latency queue
+                                                         that holds one of the two contexts: q0 (3):
+                                                         14.5%, q1 (1): 43.4%
+   ============================  =======  =====  ======  =================================================
 
-   ===========================  =======  ========  ==============================================
-   Scenario                     Build    Reserve   Queue (weight): worst error
-   ===========================  =======  ========  ==============================================
-   target-share-four            default  set       q1 (2): 13.9%, q2 (1): 27.5%, q3 (1): 33.0%
-   target-share-binary          default  set       q1 (4): 28.0%, q2 (2): 36.0%, q3 (1): 77.2%
-   target-share-binary-open     default  cleared   q2 (2): 14.6%, q3 (1): 31.8%
-   target-share-four-open       default  cleared   q2 (1): 14.4% (seed 2149, 9.5% on the others)
-   target-share-team            default  cleared   q0 (8): 33.2%, q1 (8): 20.6%, q2 (4): 39.1%,
-                                                   q3 (4): 44.8%, weight-1 queues 146.9% to
-                                                   197.7%
-   target-share-latency-stream  default  set       q2 (1): 10.8% (bulk queues, seed 233, 9.3% on
-                                                   the others)
-   target-share-closed          default  cleared   q1 (1): 10.4% (seed 3113, 8.6% on the others)
-   top-share                    z64c3    set       q1 (2): 16.7%, q2 (1): 30.4%, q3 (1): 39.5%
-                                                   (two bulk contexts)
-   top-share-four-reserve       z64c4    set       q2 (1): 35.8%, q3 (1): 29.8%
-   top-share-binary-reserve     z64c4    set       q1 (4): 33.7%, q2 (2): 38.2%, q3 (1): 66.9%
-   top-share-team               z64c4    cleared   q0 (8): 20.5%, q1 (8): 24.4%, q2 (4): 34.1%,
-                                                   q3 (4): 32.3%
-   top-share-closed             z64c4    cleared   q1 (1): 10.5% (seed 2173, 8.5% on the others)
-   top-share-latency-open       z64      cleared   q1 (1): 43.4% (bulk queues beside a backlogged
-                                                   latency queue, one bulk context)
-   ===========================  =======  ========  ==============================================
+make test runs each top-share-NAME at its own seed only, and
+dv/tests/known_failures.txt holds the figure at that seed: top-share 26.5%,
+top-share-four-reserve 17.8%, top-share-binary-reserve 55.0%, top-share-team
+32.3% and top-share-latency-open 10.6%. top-share-binary-open (9.8%),
+top-share-closed (8.5%) and top-share-latency-stream (7.7%) meet the target at
+that seed and miss on others. dv/tests/known_misses.txt holds the worst
+figure of Table 2 for each default-build scenario that misses.
 
-At the seed of make test, whose figures dv/tests/known_failures.txt holds,
-top-share gives 26.5%, top-share-four-reserve 17.8%, top-share-binary-reserve
-55.0%, top-share-team 32.3% and top-share-latency-open 10.6%, and
-top-share-closed meets the target (8.5%). top-share-latency-open was run at
-its own seed and at seeds 1241, 2241 and 3241 (10.6%, 28.0%, 43.4% and
-36.7%). The latency job holds one of its two contexts, so the bulk queues of
-3:1 take whole jobs in turn on the other, and make share-model predicts 23.9%
-to 29.4% for the same case (scenario latency-open).
+make target-share-team runs 400 frames, 25 a queue, so the heavier queues
+empty first. On seed 7 all sixteen queues are backlogged in windows 1 to 6,
+the weight-8 queues empty at about 141,000 cycles and the weight-4 queues at
+about 221,000, and the later windows measure the queues still backlogged among
+themselves. make target-share-team-backlog gives the queues 56, 56, 28, 28 and
+six jobs each, so on seed 7 all sixteen queues are backlogged in windows 1 to
+11, and its row of Table 2 is the backlogged case.
 
-Five scenarios are reported and not asserted, because they miss by arithmetic
-or measure something else: binary-c3 (8:4:2:1 on two bulk contexts, make
-target-share-binary-c3 100.0%, top-share-binary-c3 95.4%), team-flat (weights
-4,4,4,4 and twelve of 1, make target-share-team-flat 172.3%, weight-4 queues
-up to 42.2%), short (make target-share-short 59.0%), soft (make
-target-share-soft 126.6%) and class-change (make target-share-class-change
-118.6%). Every job completes in all of them on every seed.
+The longest wait of a queue for a context and its longest absence from a
+context after a job end are reported, not asserted. Table 3 gives the range of
+their worst figures over the 32 seeds among the queues of each class.
 
-In the team's run every job completes on all four seeds. The longest wait for
-a context is 10,650 to 20,984 cycles for the weight-8 and weight-4 queues and
-46,249 to 77,161 cycles for the weight-1 queues, and the longest absence from
-a context after a job end 4,547 to 14,642 cycles and 34,043 to 53,449 cycles
-(make target-share-team).
+.. table:: Table 3. Longest wait and absence in the team's runs, cycles
 
-Table 3 lists the rules that were tried. Rows 1 to 8 changed the admission
-key alone and were measured before held passes existed. Row 9 is the design
-with held passes, and row 10 a second attempt on it, measured at Z = 64 before
-held passes were merged. Row 11 is the design as built, chosen on the
-pass-level model among the rule sets of Table 3 of the fair-share model document.
+   ==========================  ==============  ==============  ==============  ==============
+   make target                 Wait, weight 8  Wait, weight 1  Absence,        Absence,
+                               and 4                           weight 8 and 4  weight 1
+   ==========================  ==============  ==============  ==============  ==============
+   target-share-team           14,115-22,285   55,029-77,161   8,223-14,804    48,292-63,522
+   target-share-team-backlog   14,115-24,061   67,911-91,344   8,343-16,465    55,587-88,037
+   ==========================  ==============  ==============  ==============  ==============
 
-.. table:: Table 3. Fair-share rules tried
+Table 4 lists the scenarios whose shares are reported and not asserted,
+because they miss by arithmetic or measure something else. Each still
+asserts that every job completes bit-exact, the credit identity and the issue
+rate in every window, and every job completed bit-exact on every seed.
+target-share-short and top-share-short held no pass on any seed.
 
-   ===  ==============================================  =============================================
-   #    Change                                          Outcome
-   ===  ==============================================  =============================================
-   1    A held context counted as 512 or 2,048 slots    Worst queue of 3:1, 4:2:1:1 or 8:4:2:1 worse
-        in the admission key in place of 1,024
-   2    The job being admitted counted as held          Worst queue worse
-   3    Passes ranked by deficit per unit of weight     Worst queue worse
-   4    A queue holding fewer contexts than its weight  No change in how long the weight-1 queues
-        share of the bulk contexts admitted first       hold a context. The weight-1 queue of
-                                                        4:2:1:1 worse, and two queues at 1:1 on two
-                                                        bulk contexts worse
-   5    A queue holding no context admitted first       The weight-4 queue loses its second context
-                                                        and the weight-2 queue of 4:2:1:1 is off by
-                                                        more than 60%
-   6    A held context counted as 1,024 slots per unit  The weight-1 queues of 4:2:1:1 and 3:1
-        of weight for every weight                      worse
-   7    No round held back by a positive deficit of a   Better at 8:4:2:1 and worse at 4:2:1:1
-        queue that holds no context
-   8    A held context counted by the passes it is      make target-share-four 34.4%,
-        still expected to need (nine less those run,    target-share-binary 44.2% and
-        at least one, 128 slots each)                   target-share-two 4.0% on the default build
-   9    Kept: held passes, queues without a context     Table 2. make target-share-four 27.1% (was
-        admitted first, a 1,024-slot job term in the    34.9%), target-share-two 6.0% (was 7.4%),
-        key, rounds held back only by queues that hold  target-share-binary 77.2% (was 37.3%),
-        a context, and a 1,024-slot waiting cap         top-share 34.3% (was 47.7%)
-   10   Row 9 with a waiting cap of 1,024 slots per     At Z = 64 without held passes, worst 18.5%
-        unit of weight                                  (4:2:1:1 reserve cleared), 29.6% (8:4:2:1
-                                                        reserve cleared), 31.4% (4:2:1:1 reserve set)
-                                                        and 74.1% (team), against 18.5%, 29.6%, 26.8%
-                                                        and 74.1% for row 9 in the same conditions
-   11   Credit per issued slot over every backlogged    Table 2. make target-share-four 27.5% (was
-        queue and over queues within their grace time,  27.1%), target-share-binary 43.0% (was
-        credit limit 640 and debt limit 1,280,          77.2%), target-share-team 39.1% (was 69.7%),
-        entitled, displaced and key tiers of            target-share-binary-open 20.4% (was 14.4%),
-        admission, held passes only on codes of S >= 9  top-share 26.5% (was 34.3%)
-        x (14 + H)
-   ===  ==============================================  =============================================
+.. table:: Table 4. Share scenarios reported only
+
+   ============================  =======  =====  =====  ==================================================
+   Scenario                      Build    Bulk   Seeds  Queue (weight): worst error
+                                          ctx
+   ============================  =======  =====  =====  ==================================================
+   target-share-binary-c3        z64c3    2      32     q0 (8): 7.8%, q1 (4): 34.8%, q2 (2): 58.8%, q3 (1):
+                                                        112.2%
+   target-share-team-flat        default  4      32     weight-4 queues 37.9% to 48.0%, weight-1 queues
+                                                        113.2% to 172.3%
+   target-share-short            default  3      32     q0 (4): 28.2%, q1 (2): 26.0%, q2 (1): 60.0%, q3
+                                                        (1): 59.0%, issue rate at least 93.8%
+   target-share-soft             default  3      32     q0 (4): 6.4%, q1 (2): 100.0%, q2 (1): 138.6%, q3
+                                                        (1): 125.5%
+   target-share-class-change     default  3      32     q0 (4): 27.9%, q1 (2): 29.5%, q2 (1): 54.5%, q3
+                                                        (1): 43.3%, q4 (1): 158.6%, weights before the
+                                                        changes. Latency slots missed on one seed (item
+                                                        32)
+   top-share-binary-c3           z64c3    2      64     q0 (8): 7.0%, q1 (4): 31.1%, q2 (2): 54.8%, q3 (1):
+                                                        137.2%
+   top-share-team-flat           z64c4    4      64     weight-4 queues 35.3% to 43.6%, weight-1 queues
+                                                        125.7% to 165.9%
+   top-share-short               z64c4    3      64     q0 (4): 16.0%, q1 (2): 14.4%, q2 (1): 39.7%, q3
+                                                        (1): 49.3%, issue rate at least 99.7%
+   top-share-soft                z64c4    3      64     q0 (4): 6.1%, q1 (2): 85.3%, q2 (1): 189.0%, q3
+                                                        (1): 100.0%
+   top-share-class-change        z64c4    3      64     q0 (4): 11.3%, q1 (2): 37.6%, q2 (1): 56.9%, q3
+                                                        (1): 63.4%, q4 (1): 63.2%, weights before the
+                                                        changes. BUCKET_LEVEL check failed on two seeds
+                                                        (item 33)
+   ============================  =======  =====  =====  ==================================================

@@ -517,79 +517,63 @@ context cannot take more than every other pass.
 7. Model Against the RTL
 ========================
 
-Table 9 sets the worst error that the model predicts for each scenario beside
-the figures that the RTL gives with the same rules, each the worst of four
-frame seeds. The default-build column is measured by make target-share-NAME
-(target-share-four and target-share-binary for four and binary), which runs
-the four seeds of TARGET_SEEDS_NAME. The Z = 64 column comes from the CI tests
-top-share-two, top-share-even, top-share-four-open, top-share-binary-open,
-top-share-four-reserve, top-share-binary-reserve, top-share-team,
-top-share-binary-c3, top-share-team-flat, top-share-closed, top-share-short,
-top-share-soft and top-share-latency-stream, each run by make test at its own
-seed and by its harness command line at that seed plus 1,000, 2,000 and
-3,000. The RTL runs draw their frames from other seeds than the model, so
-single figures differ by a pass or two of the lightest queue, which is 6% to
-26% of its window share.
+Table 9 sets the verdict of the model on each scenario (Table 7) beside those
+of the RTL with the same rules. The RTL's figures are given in section 2 of
+the known issues, for the default build over 32 frame seeds of make
+target-share-NAME and for Z = 64 over 64 seeds of the CI test top-share-NAME.
+The scenarios four and binary are target-share-four and target-share-binary
+at the default build, and top-share-four-reserve and top-share-binary-reserve
+at Z = 64. The RTL runs draw their frames from other seeds than the model,
+and the model ran three seeds only.
 
-.. table:: Table 9. Worst error per scenario, model and RTL
+.. table:: Table 9. Fair-share verdict per scenario, model and RTL
 
-   ============================  ==================  ============================  ============================
-   Scenario                      Model, worst of     RTL, default build, worst     RTL, Z = 64, worst of four
-                                 three seeds         of four seeds                 seeds
-   ============================  ==================  ============================  ============================
-   two                           2.1%                4.3%                          3.5%
-   even                          1.5%                2.8%                          0.8%
-   four-open                     6.8%                14.4%                         4.9%
-   binary-open                   12.8%               31.8%                         10.0%
-   four                          29.8%               33.0%                         35.8%
-   binary                        44.8%               77.2%                         66.9%
-   team (weight 8 and 4)         34.5%               44.8%                         34.1%
-   binary-c3                     91.6%               100.0% (z64c3 build)          95.4%
-   team-flat                     165.2%              172.3%                        164.3%
-   closed                        7.7%                10.4%                         10.5%
-   short                         20.0%, issue 100%   59.0%, issue at least 94.2%   27.2%, issue at least 99.7%
-   soft                          100%                126.6%                        182.6%
-   latency-stream (bulk queues)  33.8%               10.8%                         7.7%
-   latency-open (bulk queues)    29.4%               Not run                       43.4%
-   latency-flat (bulk queues)    47.3%               Not run                       Not run
-   ============================  ==================  ============================  ============================
+   ============================  ===============  =====================  =====================
+   Scenario                      Model            RTL, default build     RTL, Z = 64
+   ============================  ===============  =====================  =====================
+   two                           Met              Met                    Met
+   even                          Met              Met                    Met
+   four-open                     Met              Missed on some seeds   Met
+   binary-open                   Missed           Missed on some seeds   Missed on some seeds
+   four                          Missed           Missed on every seed   Missed on some seeds
+   binary                        Missed           Missed on every seed   Missed on every seed
+   team (weight 8 and 4)         Missed           Missed on every seed   Missed on every seed
+   binary-c3                     Reported         Reported (z64c3)       Reported
+   team-flat                     Reported         Reported               Reported
+   closed                        Met              Missed on some seeds   Missed on some seeds
+   short                         Issue met,       Issue met, share       Issue met, share
+                                 share reported   reported               reported
+   soft                          Reported         Reported               Reported
+   latency-stream (bulk queues)  Missed           Missed on some seeds   Missed on some seeds
+   latency-open (bulk queues)    Missed           Not run                Missed on every seed
+   latency-flat (bulk queues)    Missed           Not run                Not run
+   ============================  ===============  =====================  =====================
 
-The model and the RTL differ on whether 10% is met in four scenarios
-(four-open, binary-open, closed and latency-stream), and by more than a few
-points in binary and short.
+The model and the RTL differ on the verdict in four-open and closed, and on
+the size of the miss in four, binary and binary-open.
 
-- four-open meets 10% in the model (6.8%) and at Z = 64 (4.9%), and misses at
-  the default build on one seed of four (14.4% on seed 2149, 9.5% on the
-  others). A weight-1 queue there is owed about 17 passes a window, and on
-  that seed it falls between two and three passes behind in one window and
-  wins them back in the next.
-- binary-open meets 10% at Z = 64 (10.0%) and misses at the default build
-  (31.8%), against 12.8% in the model. The weight-1 queue is owed about nine
-  passes a window, so the default-build figure is about three passes, in the
-  first measured window of seed 1151. Its error changes sign from window to
-  window, so its long-run share is right.
-- closed meets 10% in the model (7.7%) and misses on one seed of four in the
-  RTL, 10.4% at the default build (seed 3113) and 10.5% at Z = 64 (seed
-  2173). In those windows the weight-3 queue, with one job in flight, falls
-  3.5% short of its share, which comes to 10.4% and 10.5% of the weight-1
-  queue's.
-- latency-stream meets 10% for the bulk queues at Z = 64 and misses by 0.8%
-  at the default build on one seed of four, against 33.8% in the model. The
-  two are not the same case. The RTL scenario has bulk queues of 4:2:1 and a
-  latency queue of weight 2 with a BUCKET_DEPTH of 288 slots, where the
-  model's has 4:2:1:1 and a weight-1 latency queue with a BUCKET_DEPTH of
-  4,096. The model was not run on the RTL's case.
-- binary gives 77.2% at the default build and 66.9% at Z = 64 against 44.8%.
-  Over the seeds the RTL ranges from 20.1% to 77.2% at the default build and
-  from 47.9% to 66.9% at Z = 64, and the model from 19.5% to 44.8%, so the
-  RTL figures spread more widely over seeds than the model's.
-- short gives 59.0% against 20.0%. The RTL scenario runs on three bulk
-  contexts with the reserve set (code r867), where the model's runs on four,
-  so two weight-1 queues take turns on one context.
-- binary-c3 gives 32.7% (at the CI seed) to 95.4% over the four seeds of
-  top-share-binary-c3 and 92.4% to 100.0% in make target-share-binary-c3,
-  against 43.1% to 91.6% over the model's seeds. Both RTL runs are on the
-  z64c3 build (Z = 64, three contexts), because the scenario needs three
-  contexts, so its default-build column holds the target's run.
+- four-open meets 10% in the model and at Z = 64, and misses at the default
+  build on some seeds by two to three passes of a weight-1 queue, which is
+  owed about 17 passes a window.
+- closed meets 10% in the model at a firmware turnaround of 100 cycles (Table
+  8) and misses on some seeds in the RTL at both builds. In those windows the
+  weight-3 queue, with one job in flight, falls a few percent short of its
+  share, and the weight-1 queue's error is three times that.
+- In binary and binary-open the model's worst figure is less than half that
+  of the default build, and in four it is lower by about a third. The model's
+  three seeds of binary already range
+  from 19.5% to 44.8%, so its worst figure covers far fewer cases than the
+  RTL's 32. The model was not run on more seeds.
+- latency-stream is not the same case in the two. The RTL scenario has bulk
+  queues of 4:2:1 and a latency queue of weight 2 with a BUCKET_DEPTH of 288
+  slots (144 in target-share-latency-shallow), where the model's has 4:2:1:1
+  and a weight-1 latency queue with a BUCKET_DEPTH of 4,096. The model was not
+  run on the RTL's case.
+- short runs on three bulk contexts with the reserve set (code r867) in the
+  RTL and on four in the model, so in the RTL two weight-1 queues take turns
+  on one context.
+- binary-c3 needs three contexts, so both RTL runs are on the z64c3 build (Z =
+  64, three contexts), and its default-build column holds the run of make
+  target-share-binary-c3.
 - team-flat and soft are reported only, and their figures are set by the
   weight-1 queues, which miss by arithmetic in both.

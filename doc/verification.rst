@@ -141,20 +141,18 @@ of its cycles and it is never measured.
 
 With --share-min-weight W the share target is asserted for the queues of
 weight W and above, and the lighter queues are reported only. The team's run
-uses W = 4, because a weight-1 queue of its sixteen is owed 3.9 passes a
-window and one pass is 26% of its share.
+uses W = 4, because its weight-1 queues miss by arithmetic (known issues,
+item 2).
 
 A share run with latency-class queues also checks their slots in every
 measured window against an allowance of BUCKET_RATE / 256 x 20,000 slots, plus
 BUCKET_DEPTH, plus (iter_cap + 1) x S, because the bucket starts full and one
-capped job may run it into debt. The job term lets a lasting excess through.
-In top-share-latency-stream the latency queue takes about 1.7 times the bucket
-rate in every window and still meets the allowance, and over the whole run it
-took 29,664 slots against an allowance of 24,609, which the harness reports
-but does not assert. Once the bucket is empty its jobs run without priority
-and are served by deficit like bulk jobs (interface specification, section
-8.2), so the 4,464 slots a window of make target-share-latency-stream follow
-the queue's fair share of 2/9 rather than the bucket.
+capped job may run it into debt. The job term lets a lasting excess through,
+and the allowance over the whole run is reported but not asserted. Once the
+bucket is empty the latency jobs run without priority and are served by
+deficit like bulk jobs (interface specification, section 8.2), so a latency
+queue kept backlogged takes its fair share rather than the bucket's rate
+(known issues, item 7).
 top-latency-bucket-change runs every latency job with priority and checks the
 allowance over each span between bucket writes, as given below.
 
@@ -209,10 +207,11 @@ job must meet the latency bound from its acceptance.
 A run with --assert-targets exits with status 2 when targets were missed and
 every other check passed, and with status 1 on any functional error. Each
 make target-* rule runs its scenario that way through dv/run_target.sh. A
-fair-share scenario runs once for every frame seed of its TARGET_SEEDS list
-in dv/tb/tb.mk (four seeds each), and the other scenarios run once on the
-seed of their options. A miss is known only when the harness exited with
-status 2 and dv/tests/known_misses.txt lists the scenario and the measure
+fair-share scenario runs on TARGET_SEEDS frame seeds (four unless set), the
+first one of its list in dv/tb/tb.mk and then steps of 1,000, TARGET_JOBS at
+a time, and the other scenarios run once on the seed of their options. A
+miss is known only when the harness exited with status 2 and
+dv/tests/known_misses.txt lists the scenario and the measure
 (the name before the parenthesis of the target line) with a worst figure in
 percent that the measured figure stays within. A share error or a latency
 must not exceed its figure, and an issue rate must not fall below it. A
@@ -336,7 +335,8 @@ the builds they run on are given in dv/builds.mk. Table 5 lists them.
                                     window and the bulk shares asserted among themselves
    top-share-latency-    z64        3:1 on two contexts with the reserve cleared beside a
    open                             backlogged latency queue, bulk shares asserted among
-                                    themselves, every head within the wait bound
+                                    themselves, every head within the wait bound (known
+                                    failure)
    top-share-class-      z64c4      Weight and class of busy queues rewritten in mid-traffic
    change                           (--class-change), SHARE_LIMIT and SHARE_GRACE programmed,
                                     every job bit-exact, shares reported
@@ -434,49 +434,56 @@ The full target scenarios run outside CI as make target-util, target-share
 and target-latency at the default build, each of them failing on a miss that
 dv/tests/known_misses.txt does not list. make fer compares the model's
 soft-read FER with the sum-product reference (doc/fer.rst). Table 6 lists the
-scenarios added with the reserve control, held passes and the fair-share
-rework. The CI tests of Table 5 assert the same scenarios at Z = 64. make
-share-model runs the pass-level model of the fair-share rules over the same
-scenarios, and the fair-share model document sets its predictions beside the
-figures of these targets.
+share scenarios and the latency scenarios beyond the bound itself. The CI
+tests of Table 5 assert the same scenarios at Z = 64. make share-model runs
+the pass-level model of the fair-share rules over the same scenarios, and the
+fair-share model document sets its predictions beside the figures of these
+targets.
 
-.. table:: Table 6. Target scenarios of the reserve, held passes and fair-share rework
+.. table:: Table 6. Share and latency target scenarios
 
-   ===========================  ==================================================================
-   make target                  Scenario
-   ===========================  ==================================================================
-   target-share-four            4:2:1:1 with the reserve set and an idle latency queue (three bulk
-                                contexts)
-   target-share-four-open       4:2:1:1 with the reserve cleared (four bulk contexts)
-   target-share-binary-open     8:4:2:1 with the reserve cleared
-   target-share-even            1:1, beside target-share-two at 3:1
-   target-share-team            The team's run with the reserve cleared. The weight-4 and weight-8
-                                queues are asserted. A weight-1 queue is owed 3.9 passes a window
-                                and one pass is 26% of its share, so it misses by arithmetic, and
-                                its figures are reported only
-   target-share-binary-c3       8:4:2:1 on NUM_CTX 3 with the reserve set (two bulk contexts,
-                                z64c3 build), every job completes, shares reported
-   target-share-team-flat       Weights 4,4,4,4 and twelve of 1, every job completes, shares
-                                reported
-   target-share-closed          3:1 with each job submitted 100 cycles after the previous status
-   target-share-short           4:2:1:1 on three bulk contexts with code r867 (120 slots), issue
-                                rate asserted in every window, shares reported
-   target-share-soft            4:2:1:1 on three bulk contexts with SOFT3 and SOFT2 jobs at cap
-                                60, shares reported
-   target-share-latency-stream  A latency queue kept backlogged beside 4:2:1 bulk queues on three
-                                bulk contexts, latency slots within the bucket's allowance and
-                                bulk shares asserted
-   target-share-class-change    Weight and class of busy queues rewritten in mid-traffic, shares
-                                reported
-   target-latency-hard-shallow  target-latency-hard with BUCKET_DEPTH 144
-   target-latency-soft-shallow  target-latency-soft with BUCKET_DEPTH 144
-   target-latency-restore       Three bulk contexts in turn, latency releases swept over the
-                                phases of a bulk pass, latency bound
-   target-latency-toggle        Reserve cleared and set again under four bulk SOFT3 jobs at cap
-                                60, status bit, admissions and latency bound
-   target-latency-loop          Latency jobs in one stream, each accepted from 16 cycles before
-                                to 160 cycles after the previous status beat, latency bound
-   ===========================  ==================================================================
+   ============================  ==================================================================
+   make target                   Scenario
+   ============================  ==================================================================
+   target-share-two              3:1 with the reserve set (three bulk contexts)
+   target-share-even             1:1 with the reserve set
+   target-share-four             4:2:1:1 with the reserve set and an idle latency queue (three bulk
+                                 contexts)
+   target-share-binary           8:4:2:1 with the reserve set (three bulk contexts)
+   target-share-four-open        4:2:1:1 with the reserve cleared (four bulk contexts)
+   target-share-binary-open      8:4:2:1 with the reserve cleared
+   target-share-team             The team's run of 400 frames, 25 a queue, with the reserve
+                                 cleared. The weight-4 and weight-8 queues are asserted, and the
+                                 weight-1 queues, which miss by arithmetic (section 3), are reported
+                                 only. The heavier queues empty first, so later windows measure
+                                 the lighter queues among themselves
+   target-share-team-backlog     The team's weights with job counts that follow the weights, so all
+                                 sixteen queues stay backlogged for most of the run, asserted as
+                                 target-share-team
+   target-share-binary-c3        8:4:2:1 on NUM_CTX 3 with the reserve set (two bulk contexts,
+                                 z64c3 build), every job completes, shares reported
+   target-share-team-flat        Weights 4,4,4,4 and twelve of 1, every job completes, shares
+                                 reported
+   target-share-closed           3:1 with each job submitted 100 cycles after the previous status
+   target-share-short            4:2:1:1 on three bulk contexts with code r867 (120 slots), issue
+                                 rate asserted in every window, shares reported
+   target-share-soft             4:2:1:1 on three bulk contexts with SOFT3 and SOFT2 jobs at cap
+                                 60, shares reported
+   target-share-latency-stream   A latency queue kept backlogged beside 4:2:1 bulk queues on three
+                                 bulk contexts, BUCKET_RATE 32 and BUCKET_DEPTH 288, latency slots
+                                 within the bucket's allowance and bulk shares asserted
+   target-share-latency-shallow  target-share-latency-stream with BUCKET_DEPTH 144
+   target-share-class-change     Weight and class of busy queues rewritten in mid-traffic, shares
+                                 reported
+   target-latency-hard-shallow   target-latency-hard with BUCKET_DEPTH 144
+   target-latency-soft-shallow   target-latency-soft with BUCKET_DEPTH 144
+   target-latency-restore        Three bulk contexts in turn, latency releases swept over the
+                                 phases of a bulk pass, latency bound
+   target-latency-toggle         Reserve cleared and set again under four bulk SOFT3 jobs at cap
+                                 60, status bit, admissions and latency bound
+   target-latency-loop           Latency jobs in one stream, each accepted from 16 cycles before
+                                 to 160 cycles after the previous status beat, latency bound
+   ============================  ==================================================================
 
 5. Formal Proofs
 ================

@@ -156,7 +156,7 @@ outside CI because of their length:
 
 | Target | Run |
 |---|---|
-| make target-util, target-share, target-latency | The requirements' targets at the default build (target-share-binary-c3 at z64c3), each fair-share scenario on four frame seeds. A rule fails on a functional error and on a miss beyond the figure that dv/tests/known_misses.txt lists for it |
+| make target-util, target-share, target-latency | The requirements' targets at the default build (target-share-binary-c3 at z64c3). Each fair-share scenario runs TARGET_SEEDS frame seeds (four unless set), TARGET_JOBS at a time. A rule fails on a functional error and on a miss beyond the figure that dv/tests/known_misses.txt lists for it |
 | make elab-default | The elaboration check of make elab at the default build |
 | make coverage | Line and branch coverage per unit and the functional cover points |
 | make cover-admit | Line and branch coverage of qld_admit from its own testbench alone |
@@ -181,28 +181,23 @@ outside CI because of their length:
 
 Each figure below names the make target that measured it. Targets are the
 requirements' figures. Every make target-* of the table was run on the present
-RTL (commit bd89de8), each fair-share scenario on four frame seeds. The share
-figures of the Z = 64 builds come from the CI tests of make test, at their own
-seed and at three further seeds.
+RTL, each fair-share scenario of the default build on 32 frame seeds
+(TARGET_SEEDS=32) and each fair-share CI test of the Z = 64 builds on 64 seeds.
 
 | Figure | Result | Target | Measured by |
 |---|---|---|---|
-| Team's run, 400 hard frames at RBER 4e-3, reserve cleared | 400 CORRECTED on each of four seeds, all bit-exact with the model, 556,648 to 565,199 cycles | bit-exact | make target-share-team (four seeds) |
-| Issue rate, two or more contexts occupied | 95.4% to 100%, and at least 91.9% in every window of every share scenario (93.6% outside the closed loop) | at least 90% | make target-util (one seed each), target-share (four seeds each) |
+| Team's run, 400 hard frames at RBER 4e-3, reserve cleared | 400 CORRECTED on each of 32 seeds, all bit-exact with the model, 552,099 to 565,199 cycles | bit-exact | make target-share-team TARGET_SEEDS=32 |
+| Issue rate, two or more contexts occupied | 95.4% to 100%, and at least 91.8% in every window of every share scenario (93.5% outside the closed loop) | at least 90% | make target-util (one seed each), target-share TARGET_SEEDS=32 |
 | Issue rate, one context decoding alone | 91.7%, lower over a pause of the sense stream while a chase is abandoned (known issue 4) | 144 of 158 cycles, 91.1% (budget) | make target-util-one (one seed) |
 | Latency-class hard job beside capped 60-iteration hard or soft bulk jobs | 1,698 cycles at 8 iterations, worst of 50 jobs in each | 1,840 | make target-latency-hard, target-latency-soft (one seed each) |
 | The same with BUCKET_DEPTH of one pass | 1,698 cycles at 8 iterations, worst of 50 jobs in each | 1,840 | make target-latency-hard-shallow, target-latency-soft-shallow (one seed each) |
 | Latency job admitted while a bank-S restore runs | 1,692 cycles at 8 iterations, worst of 36 jobs | 1,840 | make target-latency-restore (one seed) |
 | Latency job after the reserve is set again | 1,687 cycles at 8 iterations, worst of 6 jobs | 1,840 | make target-latency-toggle (one seed) |
 | Latency jobs in one stream, each accepted from 16 cycles before to 160 cycles after the status beat of the one before | 756 cycles at 2 iterations, worst of 354 jobs | 880 | make target-latency-loop (one seed) |
-| Fair share, 3:1 and 1:1 | worst 4.3% and 2.8% off | within 10% | make target-share-two, target-share-even (four seeds each) |
-| Fair share, 3:1 with each job submitted 100 cycles after the previous status | worst 10.4% off on one seed (weight-1 queue), 8.6% on the other three | within 10% | make target-share-closed (four seeds, missed) |
-| Fair share, 4:2:1:1 with the reserve cleared | worst 14.4% off on one seed (weight-1 queue), 9.5% on the other three, 4.9% at Z = 64 | within 10% | make target-share-four-open (four seeds, missed), top-share-four-open (four seeds) |
-| Fair share, 8:4:2:1 with the reserve cleared | worst 31.8% off (weight-1 queue), 10.0% at Z = 64 | within 10% | make target-share-binary-open (four seeds, missed), top-share-binary-open (four seeds) |
-| Fair share, 4:2:1:1 and 8:4:2:1 with the reserve set (three bulk contexts) | worst 33.0% and 77.2% off (weight-1 queues) | within 10% | make target-share-four, target-share-binary (four seeds each, missed) |
-| Fair share, team's run with the reserve cleared | weight-8 and weight-4 queues worst 44.8% off, weight-1 queues 197.7% (reported), every job completes | within 10% | make target-share-team (four seeds, missed) |
-| Backlogged latency queue beside 4:2:1 bulk queues | latency slots at most 5,108 a window against the bucket's allowance of 5,812, bulk queues worst 10.8% off on one seed, 9.3% on the other three (7.7% at Z = 64) | allowance, and within 10% | make target-share-latency-stream (four seeds, bulk share missed), top-share-latency-stream (four seeds) |
-| Share scenarios reported only: 8:4:2:1 on two bulk contexts, weights 4,4,4,4 and twelve of 1, a 120-slot code, soft jobs at cap 60 | every job completes, worst 100.0%, 172.3%, 59.0% and 126.6% off | reported | make target-share-binary-c3, target-share-team-flat, target-share-short, target-share-soft (four seeds each) |
+| Fair share, 3:1 and 1:1 | worst 9.3% and 3.9% off | within 10% | make target-share-two, target-share-even TARGET_SEEDS=32 |
+| Fair share, every other asserted scenario: 4:2:1:1 and 8:4:2:1 on three and four bulk contexts, the team's weights with queues that drain and kept backlogged, the closed loop at 3:1 and bulk queues beside a latency stream | missed on some or all seeds, each queue's worst error in section 2 of doc/known_issues.rst | within 10% | make target-share TARGET_SEEDS=32, top-share-NAME SEED=n (64 seeds) |
+| Backlogged latency queue beside 4:2:1 bulk queues, BUCKET_RATE 32 | latency slots at most 5,288 a window against the bucket's allowance of 5,812 at BUCKET_DEPTH 288, and 5,328 against 5,668 at BUCKET_DEPTH 144 | allowance | make target-share-latency-stream, target-share-latency-shallow TARGET_SEEDS=32 |
+| Share scenarios reported only: 8:4:2:1 on two bulk contexts, weights 4,4,4,4 and twelve of 1, a 120-slot code, soft jobs at cap 60, class changes | every job completes, worst figures in section 2 of doc/known_issues.rst. make target-share-class-change misses its latency-slot allowance on one seed and top-share-class-change fails a bucket-level check on two seeds (known issues 32 and 33) | reported | make target-share-binary-c3, target-share-team-flat, target-share-short, target-share-soft, target-share-class-change TARGET_SEEDS=32 |
 | Fair-share model, every share scenario | predicted figures beside the RTL's in doc/share_model.rst, section 7 | - | make share-model |
 | RBER at FER 1e-2, soft3, model against sum-product | 1.794e-2 against 1.937e-2 (ratio 0.926) | within 8% | make fer |
 | Formal proofs at small sizes | qld_queues, qld_out, qld_ctxmem and qld_share (credit with limits, grace and forgiven debt) proved by k-induction, qld_sched bounded at 24 cycles (123 s on the present RTL), the carry-save credit totals bounded at 7 cycles, every cover reached and every broken copy caught | every task decided | make formal, make formal-ci (doc/verification.rst, section 5) |
