@@ -13,6 +13,22 @@ log_dir=${OBJ:-obj}/target_logs
 parallel=${TARGET_JOBS:-1}
 mkdir -p "$log_dir"
 
+if [[ ! $parallel =~ ^[1-9][0-9]*$ ]]; then
+  echo "FAIL   $name: TARGET_JOBS must be a whole number of at least 1, not '$parallel'" >&2
+  exit 1
+fi
+
+# Background seeds are stopped with the script, the harness first
+stop_seeds() {
+  local job
+  for job in $(jobs -p); do
+    pkill -TERM -P "$job"
+    kill "$job"
+  done 2> /dev/null
+  exit 1
+}
+trap stop_seeds INT TERM
+
 # A scenario without a seed list runs once on the seed of its own options
 (( ${#seeds[@]} )) || seeds=("")
 

@@ -862,6 +862,9 @@ TOP_ARGS_latency-interleave-soft := --code r889_z64.qct --queues 3 --latency-que
 # their seed in their options.
 TARGET_SEEDS ?= 4
 TARGET_JOBS ?= 1
+ifeq ($(shell [ "$(TARGET_SEEDS)" -ge 1 ] 2> /dev/null && echo ok),)
+$(error TARGET_SEEDS must be a whole number of at least 1, not '$(TARGET_SEEDS)')
+endif
 share_seeds  = $(shell seq $(1) 1000 $$(( $(1) + 1000 * ($(TARGET_SEEDS) - 1) )))
 
 TARGET_SEEDS_share-team            := $(call share_seeds,7)
@@ -900,12 +903,13 @@ TARGET_TESTS += target-util target-share target-latency
 
 # The harness status is written beside the make test log, because make returns
 # 2 for any failed recipe and a known miss must be told from a functional error.
-# SEED replaces the seed of the test's options, for runs outside make test.
+# SEED given on the make command line replaces the seed of the test's options,
+# for runs outside make test.
 define top_rule
 .PHONY: top-$(1)
 top-$(1): $$(TOP_BIN_$(1))
 	@mkdir -p $(OBJ)/test_logs
-	$$(TOP_BIN_$(1)) $$(TOP_ARGS_$(1)) $(if $(SEED),--seed $(SEED)) +verilator+rand+reset+2 \
+	$$(TOP_BIN_$(1)) $$(TOP_ARGS_$(1)) $(if $(filter command line,$(origin SEED)),--seed $(SEED)) +verilator+rand+reset+2 \
 	  $$(call cover_file,top-$(1)); \
 	  status=$$$$?; echo $$$$status > $(OBJ)/test_logs/top-$(1).exit; exit $$$$status
 endef
