@@ -270,8 +270,8 @@ and the other measured figures in the README.
         BUCKET_DEPTH 288 and 144 (make target-share-latency-stream and target-share-latency-shallow).
         The bulk queues beside it miss 10% on some seeds (known issues, items 1 and 7)
    25   Missed. The weight-8 and weight-4 queues miss 10% in make target-share-team,
-        target-share-team-backlog and top-share-team. Section 2 of the known issues gives their errors,
-        longest waits and longest absences (known issues, item 1)
+        target-share-team-backlog and top-share-team. Section 2 of the known issues gives their errors
+        and the longest waits and absences of the two target runs (known issues, item 1)
    26   Every job completes in make target-share-binary-c3, target-share-team-flat,
         top-share-binary-c3 and top-share-team-flat, whose shares are reported (known issues, section
         2). unit-sched passed

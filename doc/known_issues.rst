@@ -223,11 +223,11 @@ the default build ran on 32 frame seeds (make target-share-NAME
 TARGET_SEEDS=32), and each CI test at Z = 64 on 64 seeds, its own and then
 steps of 1,000 (make top-share-NAME SEED=n). Every job completed bit-exact on
 every seed. Each figure is the worst seen over those seeds, not a bound, and
-other seeds can go past it. The bulk contexts are those that bulk jobs can
-hold. The reserve is set in the scenarios with one bulk context fewer than the
-build has contexts, except top-share-latency-open, where it is cleared and a
-latency job holds one of the two contexts. The latency queue of a scenario
-with the reserve set is idle unless the scenario keeps it backlogged.
+other seeds can go past it. The bulk contexts of a scenario are the contexts
+left to its bulk jobs. The reserve is set in the scenarios with one bulk
+context fewer than the build has contexts, and their latency queue is idle
+unless the scenario keeps it backlogged. In top-share-latency-open the reserve
+is cleared, and the backlogged latency job holds one of the two contexts.
 
 Table 2 lists every asserted share scenario. A seed counts as missed when any
 asserted queue is outside 10% in any measured window, judged on the unrounded

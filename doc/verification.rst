@@ -435,10 +435,10 @@ and target-latency at the default build, each of them failing on a miss that
 dv/tests/known_misses.txt does not list. make fer compares the model's
 soft-read FER with the sum-product reference (doc/fer.rst). Table 6 lists the
 share scenarios and the latency scenarios beyond the bound itself. The CI
-tests of Table 5 assert the same scenarios at Z = 64. make share-model runs
-the pass-level model of the fair-share rules over the same scenarios, and the
-fair-share model document sets its predictions beside the figures of these
-targets.
+tests of Table 5 assert the same scenarios at Z = 64, except
+target-share-team-backlog and target-share-latency-shallow. make share-model
+runs the pass-level model of the fair-share rules over most of them, and the
+fair-share model document sets its verdicts beside those of the RTL.
 
 .. table:: Table 6. Share and latency target scenarios
 

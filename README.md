@@ -195,10 +195,10 @@ RTL, each fair-share scenario of the default build on 32 frame seeds
 | Latency job after the reserve is set again | 1,687 cycles at 8 iterations, worst of 6 jobs | 1,840 | make target-latency-toggle (one seed) |
 | Latency jobs in one stream, each accepted from 16 cycles before to 160 cycles after the status beat of the one before | 756 cycles at 2 iterations, worst of 354 jobs | 880 | make target-latency-loop (one seed) |
 | Fair share, 3:1 and 1:1 | worst 9.3% and 3.9% off | within 10% | make target-share-two, target-share-even TARGET_SEEDS=32 |
-| Fair share, every other asserted scenario: 4:2:1:1 and 8:4:2:1 on three and four bulk contexts, the team's weights with queues that drain and kept backlogged, the closed loop at 3:1 and bulk queues beside a latency stream | missed on some or all seeds, each queue's worst error in section 2 of doc/known_issues.rst | within 10% | make target-share TARGET_SEEDS=32, top-share-NAME SEED=n (64 seeds) |
+| Fair share, every other asserted scenario: 4:2:1:1 and 8:4:2:1 on two, three and four bulk contexts, the team's weights with queues that drain and kept backlogged, the closed loop at 3:1 and bulk queues beside a latency stream | met on every seed in top-share-four-open and missed on some or all seeds in the others, each queue's worst error in section 2 of doc/known_issues.rst | within 10% | make target-share TARGET_SEEDS=32, top-share-NAME SEED=n (64 seeds) |
 | Backlogged latency queue beside 4:2:1 bulk queues, BUCKET_RATE 32 | latency slots at most 5,288 a window against the bucket's allowance of 5,812 at BUCKET_DEPTH 288, and 5,328 against 5,668 at BUCKET_DEPTH 144 | allowance | make target-share-latency-stream, target-share-latency-shallow TARGET_SEEDS=32 |
 | Share scenarios reported only: 8:4:2:1 on two bulk contexts, weights 4,4,4,4 and twelve of 1, a 120-slot code, soft jobs at cap 60, class changes | every job completes, worst figures in section 2 of doc/known_issues.rst. make target-share-class-change misses its latency-slot allowance on one seed and top-share-class-change fails a bucket-level check on two seeds (known issues 32 and 33) | reported | make target-share-binary-c3, target-share-team-flat, target-share-short, target-share-soft, target-share-class-change TARGET_SEEDS=32 |
-| Fair-share model, every share scenario | predicted figures beside the RTL's in doc/share_model.rst, section 7 | - | make share-model |
+| Fair-share model, every share scenario | predicted figures in doc/share_model.rst, section 6, and their verdicts beside the RTL's in section 7 | - | make share-model |
 | RBER at FER 1e-2, soft3, model against sum-product | 1.794e-2 against 1.937e-2 (ratio 0.926) | within 8% | make fer |
 | Formal proofs at small sizes | qld_queues, qld_out, qld_ctxmem and qld_share (credit with limits, grace and forgiven debt) proved by k-induction, qld_sched bounded at 24 cycles (123 s on the present RTL), the carry-save credit totals bounded at 7 cycles, every cover reached and every broken copy caught | every task decided | make formal, make formal-ci (doc/verification.rst, section 5) |
 | Code coverage per unit, CI test list | 100% of lines and of branches in every unit, with 6 excluded ranges and lines, each with its reason, and every functional cover point hit, on the present RTL | 90% of lines and of branches in every unit | make coverage (doc/verification.rst, section 6) |
