@@ -859,30 +859,30 @@ TOP_ARGS_latency-interleave-soft := --code r889_z64.qct --queues 3 --latency-que
 # Frame seeds of the fair-share scenarios. Each runs TARGET_SEEDS seeds, the
 # first one given and then steps of 1,000, TARGET_JOBS at a time, and each seed
 # is held to the figure of dv/tests/known_misses.txt. The other scenarios carry
-# their seed in their options.
+# their seed in their options. The lists are expanded only in the recipe of a
+# target rule, so other make runs start no shell for them.
 TARGET_SEEDS ?= 4
 TARGET_JOBS ?= 1
-ifeq ($(shell [ "$(TARGET_SEEDS)" -ge 1 ] 2> /dev/null && echo ok),)
-$(error TARGET_SEEDS must be a whole number of at least 1, not '$(TARGET_SEEDS)')
-endif
-share_seeds  = $(shell seq $(1) 1000 $$(( $(1) + 1000 * ($(TARGET_SEEDS) - 1) )))
+share_seeds  = $(strip $(if $(shell [ "$(TARGET_SEEDS)" -ge 1 ] 2> /dev/null && echo ok),\
+                 $(shell seq $(1) 1000 $$(( $(1) + 1000 * ($(TARGET_SEEDS) - 1) ))),\
+                 $(error TARGET_SEEDS must be a whole number of at least 1, not '$(TARGET_SEEDS)')))
 
-TARGET_SEEDS_share-team            := $(call share_seeds,7)
-TARGET_SEEDS_share-team-backlog    := $(call share_seeds,7)
-TARGET_SEEDS_share-two             := $(call share_seeds,113)
-TARGET_SEEDS_share-even            := $(call share_seeds,113)
-TARGET_SEEDS_share-four            := $(call share_seeds,149)
-TARGET_SEEDS_share-binary          := $(call share_seeds,151)
-TARGET_SEEDS_share-four-open       := $(call share_seeds,149)
-TARGET_SEEDS_share-binary-open     := $(call share_seeds,151)
-TARGET_SEEDS_share-binary-c3       := $(call share_seeds,151)
-TARGET_SEEDS_share-team-flat       := $(call share_seeds,7)
-TARGET_SEEDS_share-closed          := $(call share_seeds,113)
-TARGET_SEEDS_share-short           := $(call share_seeds,149)
-TARGET_SEEDS_share-soft            := $(call share_seeds,131)
-TARGET_SEEDS_share-latency-stream  := $(call share_seeds,233)
-TARGET_SEEDS_share-latency-shallow := $(call share_seeds,233)
-TARGET_SEEDS_share-class-change    := $(call share_seeds,239)
+TARGET_SEEDS_share-team             = $(call share_seeds,7)
+TARGET_SEEDS_share-team-backlog     = $(call share_seeds,7)
+TARGET_SEEDS_share-two              = $(call share_seeds,113)
+TARGET_SEEDS_share-even             = $(call share_seeds,113)
+TARGET_SEEDS_share-four             = $(call share_seeds,149)
+TARGET_SEEDS_share-binary           = $(call share_seeds,151)
+TARGET_SEEDS_share-four-open        = $(call share_seeds,149)
+TARGET_SEEDS_share-binary-open      = $(call share_seeds,151)
+TARGET_SEEDS_share-binary-c3        = $(call share_seeds,151)
+TARGET_SEEDS_share-team-flat        = $(call share_seeds,7)
+TARGET_SEEDS_share-closed           = $(call share_seeds,113)
+TARGET_SEEDS_share-short            = $(call share_seeds,149)
+TARGET_SEEDS_share-soft             = $(call share_seeds,131)
+TARGET_SEEDS_share-latency-stream   = $(call share_seeds,233)
+TARGET_SEEDS_share-latency-shallow  = $(call share_seeds,233)
+TARGET_SEEDS_share-class-change     = $(call share_seeds,239)
 
 define target_rule
 .PHONY: target-$(1)
